@@ -97,9 +97,11 @@ that applies:
 #. a new pMAC frame, if no pMAC frame is cut, ``hold`` is low and the frame is ready.
 
 Nothing is started while ``tx_enable`` is low or ``send_remote_fault`` is high. An mPacket
-already started is always finished. ``hold`` is registered before use, so no pMAC frame or
-continuation is picked from the second cycle after ``hold`` rises, and a pick issues its
-header one cycle later.
+already started is always finished. ``hold`` is registered before use, so a pMAC frame or
+continuation can still be picked in the cycle after ``hold`` rises. None is picked from the
+second cycle on, and a pick issues its header one cycle later. This register stage is part
+of HOLD's own timing and counts in the guard band that a gate schedule places before an
+express window.
 
 ``verify_req`` and ``response_req`` are one-cycle pulses that set a pending flag each.
 Several requests before the mPacket goes out give one mPacket. The flags are cleared while
@@ -187,7 +189,11 @@ the continuation starts as soon as the order above allows.
 
 Since the minimum is 4 modulo 8 and the controller issues whole words after the first, a
 cut falls on an octet position that is a multiple of 4 from the start of the frame, so the
-MCRC starts in lane 0 or 4. The framing pipeline itself places a cut in any lane.
+MCRC starts in lane 0 or 4. This is the earliest cut that 64-bit XGMII allows. /S/ sits in
+lane 0 or 4 and the transmitter issues one 8-octet word per cycle, so the first legal octet
+that any transmitter on this interface reaches after a request is such a position. The
+framing pipeline itself places the MCRC in any lane, and the tests cut with the frame's /S/
+in lane 0 and in lane 4 for every ``add_frag_size``.
 
 The controller runs ahead of the pins by the words in the transmit FIFO (at most 8), the
 four pipeline registers and the packer. A request therefore cuts at the first legal
