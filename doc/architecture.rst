@@ -83,7 +83,9 @@ side. None has a ready signal unless listed.
 
 ``kt_reg_if``, one per unit window, from ``kt_host``.
   The host raises ``req`` for one cycle with the byte offset, and the unit answers with one
-  ``ack`` cycle, carrying ``rdata`` and ``err``, one or more cycles later. The host sends no
-  new request to any unit before the ack, and answers SLVERR itself after 1,024 cycles with
-  no ack. ``apply`` pulses when software writes ``CFG_APPLY``. ``events`` are one-cycle
-  pulses that set the unit's bits in the host's interrupt status.
+  ``ack`` cycle, carrying ``rdata``, ``err`` and the request's one-bit ``tag`` as
+  ``ack_tag``, one or more cycles later. The host sends no new request to any unit before
+  the ack, and answers SLVERR itself after 1,024 cycles with no ack. The tag toggles at
+  every request to a window, so the host discards an answer that comes after its time-out.
+  ``apply`` pulses when software writes ``CFG_APPLY``. ``events`` are one-cycle pulses that
+  set the unit's bits in the host's interrupt status.

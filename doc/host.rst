@@ -77,11 +77,51 @@ bits 19:16 are decoded. An absent window goes straight to a SLVERR response. Oth
 request is raised for one cycle on the selected window and the offset, write data and
 strobes are held until the response.
 
-The acks of all windows are masked with the latched selection and ORed. An ack in the
-request cycle is ignored, since the register bus requires at least one cycle and such an
-ack can only be a late answer to an access that timed out. A 10-bit timer counts the wait
-and gives SLVERR with zero data at its last count. The response goes out from registers
-and the state returns to idle on ``bready`` or ``rready``.
+The acks of all windows are masked with the latched selection and ORed. A 10-bit timer
+counts the wait and gives SLVERR with zero data at its last count. The response goes out
+from registers and the state returns to idle on ``bready`` or ``rready``.
+
+Every request carries a one-bit tag. The host keeps one tag flop per window and toggles it
+at each request to that window, so consecutive requests to a window carry opposite tags.
+A unit returns the tag of the request it answers on ``ack_tag``, in the cycle of its ack.
+The host takes an ack only while it waits, only from the selected window, not in the
+request cycle, and only with the tag of the outstanding request. Every other ack is a late
+answer to an access that timed out. It is discarded and counted in ``LATE_ANSWERS`` of the
+host window, one count per cycle that has such an answer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``kt_reg_if`` signal
+     - Direction
+     - Meaning
+   * - ``req``
+     - host to unit
+     - One-cycle request, the next comes after the ack or the time-out
+   * - ``we``, ``addr``, ``wdata``, ``wstrb``
+     - host to unit
+     - Access, valid with ``req`` and held until the response
+   * - ``tag``
+     - host to unit
+     - Valid with ``req``, opposite to the tag of the previous request to this window
+   * - ``ack``
+     - unit to host
+     - One cycle, at least one cycle after ``req``
+   * - ``err``, ``rdata``, ``ack_tag``
+     - unit to host
+     - Valid with ``ack``. ``ack_tag`` is the ``tag`` of the request answered
+   * - ``apply``
+     - host to unit
+     - Configuration apply pulse
+   * - ``events``
+     - unit to host
+     - Interrupt event pulses
+
+A unit captures ``tag`` with the other request fields and registers it beside ``err`` and
+``rdata``, so the tag costs one or two flops per unit. Because the tag is one bit, it tells
+an answer apart from that of the next access to the same window only. An answer could
+match again if it came after two further accesses to its window had both timed out, which
+is more than 2,048 cycles late.
 
 The readies and valids are ANDed with ``core_rst_n``, so nothing completes in the first
 cycle of a reset, while the state register is still clearing.
@@ -151,10 +191,12 @@ Requests that meet
 * ``CFG_APPLY`` while frames are in flight. Shadowed registers of every unit take effect
   at the same pulse, and a frame decided before it keeps its decision.
 * A counter read while a carry is in flight. The read waits one cycle.
-* A late ack from a unit that timed out. It is ignored if it lands in the request cycle of
-  the next access or on another window. If it lands on the same window after the request
-  cycle of the next access, it is taken as that access's answer. Units must answer within
-  the timeout to avoid this.
+* A late ack from a unit that timed out, while the host is idle, during an access to
+  another window, or in the request cycle or the wait of the next access to the same
+  window. It is discarded and counted in every case, and the next access gets its own
+  answer.
+* A late ack and a core reset. The reset clears the tags of the host and the units, and
+  the unit's own reset drops the answer it owed.
 * A CPU stream abort and the end of an earlier frame in one cycle. The abort's ``done``
   follows a cycle later.
 
@@ -171,7 +213,10 @@ The checkers are bound to the submodules and listed only for simulation.
    * - ``kt_host_axil_chk``
      - No handshake during reset, write address and data accepted together, never a read
        and a write at once, responses held until taken, one window per request, requests
-       of one cycle and never two outstanding, no ack in the request cycle
+       of one cycle and never two outstanding, each request's tag opposite to the last
+       on its window (kept by the checker apart from the host), no answer with the current
+       tag in the request cycle, an answer taken only with the tag of the outstanding
+       request, and an answer with that tag never discarded while the host waits
    * - ``kt_host_cpu_out_chk``
      - Cells held never exceed the credits, no credit without a cell, entry queue never
        overflows, no ``done`` in consecutive cycles, no valid in reset or before
@@ -181,9 +226,34 @@ The checkers are bound to the submodules and listed only for simulation.
      - No ready in reset or before initialization, start and end of frame in order, full
        words before the last, a good frame between 60 and 1,518 stored octets
 
-The host has no testbench of its own. It is verified at the top level, through the
-register port and both CPU streams, as the verification plan describes, with these
-checkers bound.
+The CPU port is verified at the top level, through the register port and both CPU
+streams, as the verification plan describes, with these checkers bound.
+
+The register access has a testbench of its own in ``dv/tb/host`` (``make test-host``). It
+drives ``kt_host`` with two ports over AXI4-Lite and puts a responder model on every unit
+window. A responder answers its requests in order after a delay that the test sets, and
+keeps its own register words, from which every expected value is taken. The host window is
+the real ``kt_host_regs``. Each test runs in its own process with the checkers bound.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``access``
+     - Reads, full and strobed writes and reads back on every present window, at the
+       earliest answer and 700 cycles late, an undecoded offset, an absent port window, a
+       spare window and the host ``ID``
+   * - ``late``
+     - Six accesses held past the time-out give SLVERR with zero data. Their answers, 1,300
+       cycles after the request, land during the next access to the same window, while the
+       host is idle, during an access to another window, exactly in the request cycle of
+       the next access, and after two time-outs in a row. Each next access returns its own
+       data, and ``LATE_ANSWERS`` equals the number of time-outs
+   * - ``reset``
+     - A write and a read offered together in the first cycle after a core reset ends (the
+       write first, the read sees its data), a read alone in that cycle, a late answer
+       dropped by the reset (``LATE_ANSWERS`` reads 0) and one counted after it
 
 Synthesized alone for ASAP7 at the slow corner, with 500 ps of input and output delay,
 the unit has 12,356 cells, 3,944 of them flops, and meets the 2,778 ps clock with 137 ps to
@@ -193,8 +263,6 @@ fanout to the entry queue.
 Limits
 ------
 
-* The register bus has no transaction tag, so a unit that answers after the 1,024-cycle
-  timeout can be mistaken for the answer to a later access on the same window.
 * The buffer manager aborts a stream only when its port goes down, which the CPU stream
   never does, so the abort handling only keeps to the cell interface contract. An abort
   that comes before any cell of its frame still pulses ``done``.

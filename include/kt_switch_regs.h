@@ -19,6 +19,7 @@
 #define KT_HOST_CONFIG            0x0008u
 #define KT_HOST_STATUS            0x000Cu
 #define KT_HOST_CFG_APPLY         0x0010u
+#define KT_HOST_LATE_ANSWERS      0x0014u
 #define KT_HOST_IRQ_STATUS        0x0020u
 #define KT_HOST_IRQ_ENABLE        0x0024u
 #define KT_HOST_IRQ_PORT_STATUS   0x0028u

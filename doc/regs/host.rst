@@ -15,7 +15,9 @@ Address bits 1:0 are ignored. An access completes with SLVERR in these cases:
 * the unit has not answered within 1,024 core cycles of the request.
 
 A read that ends with SLVERR returns zero. The first two cases have no effect. A timeout
-only happens when a unit is faulty, and the effect of the access is then unknown.
+only happens when a unit is faulty, and the effect of the access is then unknown. If the
+unit answers later, its answer is discarded and counted in ``LATE_ANSWERS``, and the next
+access gets its own answer.
 
 ``awprot`` and ``arprot`` are not checked. While ``core_rst_n`` is low, ``awready``,
 ``wready``, ``arready``, ``bvalid`` and ``rvalid`` are low, so no transfer completes. An
@@ -61,6 +63,12 @@ Writes to read-only registers are ignored and complete with OKAY.
      - WO
      - 0
      - Writing 1 to bit 0 applies every shadowed register of the block. Reads return 0.
+   * - 0x0014
+     - ``LATE_ANSWERS``
+     - RO
+     - 0
+     - Unit answers that came after their access had timed out and were discarded, one
+       count per core cycle with such an answer. Wraps at 2^32.
    * - 0x0020
      - ``IRQ_STATUS``
      - W1C

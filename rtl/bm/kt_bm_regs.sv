@@ -129,6 +129,7 @@ module kt_bm_regs
   logic [       15:0] addr_q;
   logic [COUNT_W-1:0] wdata_q;  // registers are at most COUNT_W bits wide
   logic [        1:0] wstrb_q;
+  logic               tag_q;
 
   // A counter read waits one cycle while that counter's high half takes its carry.
   logic               read_hold;
@@ -147,6 +148,7 @@ module kt_bm_regs
       addr_q  <= regs.addr;
       wdata_q <= regs.wdata[COUNT_W-1:0];
       wstrb_q <= regs.wstrb[1:0];
+      tag_q   <= regs.tag;
     end
   end
 
@@ -325,7 +327,8 @@ module kt_bm_regs
 
   always_ff @(posedge clk) begin
     if (req_q && !read_hold) begin
-      regs.rdata <= we_q ? '0 : read_data;
+      regs.rdata   <= we_q ? '0 : read_data;
+      regs.ack_tag <= tag_q;
     end
   end
 

@@ -280,6 +280,14 @@ module kt_classifier_regs
     end
   end
 
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      regs.ack_tag <= 1'b0;
+    end else if (regs.req) begin
+      regs.ack_tag <= regs.tag;
+    end
+  end
+
   assign regs.events = '0;
 
 endmodule

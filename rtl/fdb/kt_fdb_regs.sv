@@ -243,6 +243,14 @@ module kt_fdb_regs
     end
   end
 
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      regs.ack_tag <= 1'b0;
+    end else if (regs.req) begin
+      regs.ack_tag <= regs.tag;
+    end
+  end
+
   // EVENTS
   always_ff @(posedge core_clk) begin
     if (!core_rst_n) begin

@@ -67,11 +67,14 @@ module kt_host
   logic [ NUM_WINDOWS-1:0]       window_ack;
   logic [ NUM_WINDOWS-1:0]       window_err;
   logic [ NUM_WINDOWS-1:0][31:0] window_rdata;
+  logic [ NUM_WINDOWS-1:0]       window_ack_tag;
   logic                          bus_we;
   logic [REG_OFFSET_W-1:0]       bus_addr;
   logic [            31:0]       bus_wdata;
   logic [             3:0]       bus_wstrb;
+  logic                          bus_tag;
   logic                          apply;
+  logic                          late_answer;
 
   logic [   NUM_PORTS-1:0][ 3:0] port_events;
   logic                          to_cpu_frame;
@@ -111,9 +114,12 @@ module kt_host
       .bus_addr      (bus_addr),
       .bus_wdata     (bus_wdata),
       .bus_wstrb     (bus_wstrb),
+      .bus_tag       (bus_tag),
       .window_ack    (window_ack),
       .window_err    (window_err),
-      .window_rdata  (window_rdata)
+      .window_rdata  (window_rdata),
+      .window_ack_tag(window_ack_tag),
+      .late_answer   (late_answer)
   );
 
   // HOST WINDOW
@@ -128,10 +134,13 @@ module kt_host
       .addr             (bus_addr),
       .wdata            (bus_wdata),
       .wstrb            (bus_wstrb),
+      .tag              (bus_tag),
       .ack              (window_ack[UNIT_HOST]),
       .err              (window_err[UNIT_HOST]),
       .rdata            (window_rdata[UNIT_HOST]),
+      .ack_tag          (window_ack_tag[UNIT_HOST]),
       .apply            (apply),
+      .late_answer      (late_answer),
       .port_events      (port_events),
       .classifier_events(classifier_regs.events),
       .fdb_events       (fdb_regs.events),
@@ -156,10 +165,12 @@ module kt_host
     assign port_regs[port].addr  = bus_addr;
     assign port_regs[port].wdata = bus_wdata;
     assign port_regs[port].wstrb = bus_wstrb;
+    assign port_regs[port].tag   = bus_tag;
     assign port_regs[port].apply = apply;
     assign window_ack[UNIT_PORT0+port]   = port_regs[port].ack;
     assign window_err[UNIT_PORT0+port]   = port_regs[port].err;
     assign window_rdata[UNIT_PORT0+port] = port_regs[port].rdata;
+    assign window_ack_tag[UNIT_PORT0+port] = port_regs[port].ack_tag;
     assign port_events[port] = port_regs[port].events;
   end
 
@@ -167,15 +178,17 @@ module kt_host
   for (
       genvar window = int'(UNIT_PORT0) + NUM_PORTS; window < int'(UNIT_CLASSIFIER); window++
   ) begin : gen_absent_port
-    assign window_ack[window]   = 1'b0;
-    assign window_err[window]   = 1'b0;
+    assign window_ack[window] = 1'b0;
+    assign window_err[window] = 1'b0;
     assign window_rdata[window] = '0;
+    assign window_ack_tag[window] = 1'b0;
   end
 
   for (genvar window = int'(UNIT_SCHED) + 1; window < NUM_WINDOWS; window++) begin : gen_spare
-    assign window_ack[window]   = 1'b0;
-    assign window_err[window]   = 1'b0;
+    assign window_ack[window] = 1'b0;
+    assign window_err[window] = 1'b0;
     assign window_rdata[window] = '0;
+    assign window_ack_tag[window] = 1'b0;
   end
 
   // UNIT WINDOWS
@@ -184,40 +197,48 @@ module kt_host
   assign classifier_regs.addr  = bus_addr;
   assign classifier_regs.wdata = bus_wdata;
   assign classifier_regs.wstrb = bus_wstrb;
+  assign classifier_regs.tag   = bus_tag;
   assign classifier_regs.apply = apply;
   assign window_ack[UNIT_CLASSIFIER]   = classifier_regs.ack;
   assign window_err[UNIT_CLASSIFIER]   = classifier_regs.err;
   assign window_rdata[UNIT_CLASSIFIER] = classifier_regs.rdata;
+  assign window_ack_tag[UNIT_CLASSIFIER] = classifier_regs.ack_tag;
 
   assign fdb_regs.req   = window_req[UNIT_FDB];
   assign fdb_regs.we    = bus_we;
   assign fdb_regs.addr  = bus_addr;
   assign fdb_regs.wdata = bus_wdata;
   assign fdb_regs.wstrb = bus_wstrb;
+  assign fdb_regs.tag   = bus_tag;
   assign fdb_regs.apply = apply;
   assign window_ack[UNIT_FDB]   = fdb_regs.ack;
   assign window_err[UNIT_FDB]   = fdb_regs.err;
   assign window_rdata[UNIT_FDB] = fdb_regs.rdata;
+  assign window_ack_tag[UNIT_FDB] = fdb_regs.ack_tag;
 
   assign bm_regs.req   = window_req[UNIT_BM];
   assign bm_regs.we    = bus_we;
   assign bm_regs.addr  = bus_addr;
   assign bm_regs.wdata = bus_wdata;
   assign bm_regs.wstrb = bus_wstrb;
+  assign bm_regs.tag   = bus_tag;
   assign bm_regs.apply = apply;
   assign window_ack[UNIT_BM]   = bm_regs.ack;
   assign window_err[UNIT_BM]   = bm_regs.err;
   assign window_rdata[UNIT_BM] = bm_regs.rdata;
+  assign window_ack_tag[UNIT_BM] = bm_regs.ack_tag;
 
   assign sched_regs.req   = window_req[UNIT_SCHED];
   assign sched_regs.we    = bus_we;
   assign sched_regs.addr  = bus_addr;
   assign sched_regs.wdata = bus_wdata;
   assign sched_regs.wstrb = bus_wstrb;
+  assign sched_regs.tag   = bus_tag;
   assign sched_regs.apply = apply;
   assign window_ack[UNIT_SCHED]   = sched_regs.ack;
   assign window_err[UNIT_SCHED]   = sched_regs.err;
   assign window_rdata[UNIT_SCHED] = sched_regs.rdata;
+  assign window_ack_tag[UNIT_SCHED] = sched_regs.ack_tag;
 
   // CPU PORT
   kt_host_cpu_out u_cpu_out (

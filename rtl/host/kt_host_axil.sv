@@ -36,9 +36,12 @@ module kt_host_axil
     output logic [REG_OFFSET_W-1:0]       bus_addr,
     output logic [            31:0]       bus_wdata,
     output logic [             3:0]       bus_wstrb,
+    output logic                          bus_tag,
     input  logic [ NUM_WINDOWS-1:0]       window_ack,
     input  logic [ NUM_WINDOWS-1:0]       window_err,
-    input  logic [ NUM_WINDOWS-1:0][31:0] window_rdata
+    input  logic [ NUM_WINDOWS-1:0][31:0] window_rdata,
+    input  logic [ NUM_WINDOWS-1:0]       window_ack_tag,
+    output logic                          late_answer      // an answer was discarded
 );
 
   localparam int unsigned TIMEOUT_W = 10;  // 1,024 cycles from the request
@@ -72,6 +75,9 @@ module kt_host_axil
   logic   [REG_OFFSET_W-1:0] addr_q;
   logic   [            31:0] wdata_q;
   logic   [             3:0] wstrb_q;
+  logic   [ NUM_WINDOWS-1:0] tag_q;  // tag of the last request to each window
+  logic                      bus_tag_q;
+  logic                      late_q;
   logic   [   TIMEOUT_W-1:0] timer_q;
   logic                      resp_err_q;
   logic   [            31:0] rdata_q;
@@ -82,6 +88,7 @@ module kt_host_axil
   logic   [  REG_ADDR_W-1:0] accept_addr;
   logic   [    WINDOW_W-1:0] accept_window;
   logic                      accept_mapped;
+  logic   [ NUM_WINDOWS-1:0] ack_current;
   logic                      ack_seen;
   logic                      ack_err;
   logic                      timeout;
@@ -104,8 +111,11 @@ module kt_host_axil
   assign accept_mapped  = WINDOW_MAP[accept_window];
 
   // ACK AND TIMEOUT
-  // An ack in the request cycle can only be a late answer to an access that timed out.
-  assign ack_seen       = !req_q && |(window_ack & select_q);
+  // Only an ack with the tag of the outstanding request is taken. Any other is a late answer
+  // to an access that timed out, and is discarded and counted. An ack in the request cycle
+  // can only be such an answer.
+  assign ack_current    = window_ack & select_q & ~(window_ack_tag ^{NUM_WINDOWS{bus_tag_q}});
+  assign ack_seen       = (state_q == ST_WAIT) && !req_q && |ack_current;
   assign ack_err        = |(window_err & select_q);
   assign timeout        = &timer_q;
 
@@ -191,6 +201,25 @@ module kt_host_axil
     end
   end
 
+  // TAGS
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      tag_q     <= '0;
+      bus_tag_q <= 1'b0;
+    end else if (accept && accept_mapped) begin
+      tag_q[accept_window] <= !tag_q[accept_window];
+      bus_tag_q            <= !tag_q[accept_window];
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      late_q <= 1'b0;
+    end else if (|window_ack || late_q) begin
+      late_q <= |window_ack && !ack_seen;
+    end
+  end
+
   // RESPONSE
   always_ff @(posedge core_clk) begin
     if (!core_rst_n) begin
@@ -221,5 +250,7 @@ module kt_host_axil
   assign bus_addr       = addr_q;
   assign bus_wdata      = wdata_q;
   assign bus_wstrb      = wstrb_q;
+  assign bus_tag        = bus_tag_q;
+  assign late_answer    = late_q;
 
 endmodule

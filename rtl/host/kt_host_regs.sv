@@ -14,10 +14,13 @@ module kt_host_regs
     input  logic [REG_OFFSET_W-1:0] addr,
     input  logic [            31:0] wdata,
     input  logic [             3:0] wstrb,
+    input  logic                    tag,
     output logic                    ack,
     output logic                    err,
     output logic [            31:0] rdata,
+    output logic                    ack_tag,
     output logic                    apply,
+    input  logic                    late_answer, // the bus discarded a stale answer
 
     // INTERRUPT SOURCES
     input  logic [NUM_PORTS-1:0][3:0] port_events,
@@ -47,6 +50,7 @@ module kt_host_regs
   localparam logic [REG_OFFSET_W-1:0] ADDR_CONFIG = 16'h0008;
   localparam logic [REG_OFFSET_W-1:0] ADDR_STATUS = 16'h000C;
   localparam logic [REG_OFFSET_W-1:0] ADDR_CFG_APPLY = 16'h0010;
+  localparam logic [REG_OFFSET_W-1:0] ADDR_LATE_ANSWERS = 16'h0014;
   localparam logic [REG_OFFSET_W-1:0] ADDR_IRQ_STATUS = 16'h0020;
   localparam logic [REG_OFFSET_W-1:0] ADDR_IRQ_ENABLE = 16'h0024;
   localparam logic [REG_OFFSET_W-1:0] ADDR_IRQ_PORT_STATUS = 16'h0028;
@@ -97,7 +101,9 @@ module kt_host_regs
   logic                               ack_q;
   logic                               err_q;
   logic [            31:0]            rdata_q;
+  logic                               ack_tag_q;
   logic                               apply_q;
+  logic [            31:0]            late_count_q;
 
   logic [       IRQ_W-1:0]            irq_status_q;
   logic [       IRQ_W-1:0]            irq_enable_q;
@@ -176,6 +182,7 @@ module kt_host_regs
         read_value[23:16] = 8'(port_enabled);
       end
       ADDR_CFG_APPLY:       read_value = '0;
+      ADDR_LATE_ANSWERS:    read_value = late_count_q;
       ADDR_IRQ_STATUS:      read_value = 32'(irq_status_q);
       ADDR_IRQ_ENABLE:      read_value = 32'(irq_enable_q);
       ADDR_IRQ_PORT_STATUS: read_value = 32'(port_status_q);
@@ -214,11 +221,22 @@ module kt_host_regs
 
   always_ff @(posedge core_clk) begin
     if (!core_rst_n) begin
-      err_q   <= 1'b0;
-      rdata_q <= '0;
+      err_q     <= 1'b0;
+      rdata_q   <= '0;
+      ack_tag_q <= 1'b0;
     end else if (access) begin
-      err_q   <= !hit;
-      rdata_q <= we ? '0 : read_value;
+      err_q     <= !hit;
+      rdata_q   <= we ? '0 : read_value;
+      ack_tag_q <= tag;
+    end
+  end
+
+  // LATE ANSWERS
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      late_count_q <= '0;
+    end else if (late_answer) begin
+      late_count_q <= late_count_q + 32'd1;
     end
   end
 
@@ -306,10 +324,11 @@ module kt_host_regs
   end
 
   // OUTPUTS
-  assign ack   = ack_q;
-  assign err   = err_q;
+  assign ack = ack_q;
+  assign err = err_q;
   assign rdata = rdata_q;
+  assign ack_tag = ack_tag_q;
   assign apply = apply_q;
-  assign irq   = irq_q;
+  assign irq = irq_q;
 
 endmodule

@@ -42,6 +42,7 @@ module kt_port_ctl
   logic [  REG_OFFSET_W-1:0] addr_q;
   logic [              31:0] wdata_q;
   logic [               3:0] wstrb_q;
+  logic                      tag_q;
 
   always_ff @(posedge core_clk) begin
     if (!core_rst_n) begin
@@ -57,11 +58,13 @@ module kt_port_ctl
       addr_q  <= '0;
       wdata_q <= '0;
       wstrb_q <= '0;
+      tag_q   <= 1'b0;
     end else if (regs.req) begin
       we_q    <= regs.we;
       addr_q  <= regs.addr;
       wdata_q <= regs.wdata;
       wstrb_q <= regs.wstrb;
+      tag_q   <= regs.tag;
     end
   end
 
@@ -338,11 +341,13 @@ module kt_port_ctl
 
   always_ff @(posedge core_clk) begin
     if (!core_rst_n) begin
-      regs.err   <= 1'b0;
-      regs.rdata <= '0;
+      regs.err     <= 1'b0;
+      regs.rdata   <= '0;
+      regs.ack_tag <= 1'b0;
     end else if (req_q) begin
-      regs.err   <= !mapped;
-      regs.rdata <= (mapped && !we_q) ? read_value : '0;
+      regs.err     <= !mapped;
+      regs.rdata   <= (mapped && !we_q) ? read_value : '0;
+      regs.ack_tag <= tag_q;
     end
   end
 

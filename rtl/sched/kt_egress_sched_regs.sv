@@ -28,6 +28,7 @@ module kt_egress_sched_regs #(
   logic                                     ack_q;
   logic                                     err_q;
   logic [            31:0]                  rdata_q;
+  logic                                     ack_tag_q;
 
   // DECODE
   logic [REG_OFFSET_W-3:0]                  word;
@@ -120,9 +121,18 @@ module kt_egress_sched_regs #(
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ack_tag_q <= 1'b0;
+    end else if (regs.req) begin
+      ack_tag_q <= regs.tag;
+    end
+  end
+
   assign regs.ack    = ack_q;
   assign regs.err    = err_q;
   assign regs.rdata  = rdata_q;
+  assign regs.ack_tag = ack_tag_q;
   assign regs.events = '0;
   assign preemptable = mode_active_q;
   assign hold        = hold_q;

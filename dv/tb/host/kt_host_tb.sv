@@ -1,0 +1,442 @@
+// Unit testbench of the host: AXI4-Lite accesses against register bus responders that can
+// answer after the time-out.
+`timescale 1ns / 1ps
+
+module kt_host_tb #(
+    parameter int unsigned NUM_PORTS = 2
+);
+  import kt_pkg::*;
+  import kt_host_tb_pkg::*;
+
+  localparam int unsigned TIMEOUT = 1024;  // core cycles from the request
+  localparam int unsigned LATE_DELAY = 1300;  // answers well after the time-out
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam logic [15:0] HOST_ID = 16'h0000;
+  localparam logic [15:0] HOST_LATE_ANSWERS = 16'h0014;
+  localparam logic [31:0] ID_VALUE = 32'h4B54_5357;
+  localparam int unsigned WATCHDOG = 200_000;
+
+  // CLOCK AND RESET
+  logic   core_clk = 1'b0;
+  logic   core_rst_n = 1'b0;
+  longint cycle = 0;
+
+  always #1.389 core_clk = ~core_clk;
+
+  always @(posedge core_clk) cycle <= cycle + 1;
+
+  // AXI4-LITE
+  logic                  s_axil_awvalid = 1'b0;
+  logic                  s_axil_awready;
+  logic [REG_ADDR_W-1:0] s_axil_awaddr = '0;
+  logic                  s_axil_wvalid = 1'b0;
+  logic                  s_axil_wready;
+  logic [          31:0] s_axil_wdata = '0;
+  logic [           3:0] s_axil_wstrb = '0;
+  logic                  s_axil_bvalid;
+  logic                  s_axil_bready = 1'b0;
+  logic [           1:0] s_axil_bresp;
+  logic                  s_axil_arvalid = 1'b0;
+  logic                  s_axil_arready;
+  logic [REG_ADDR_W-1:0] s_axil_araddr = '0;
+  logic                  s_axil_rvalid;
+  logic                  s_axil_rready = 1'b0;
+  logic [          31:0] s_axil_rdata;
+  logic [           1:0] s_axil_rresp;
+
+  // CPU PORT, IDLE
+  logic                  m_axis_cpu_tvalid;
+  logic [    WORD_W-1:0] m_axis_cpu_tdata;
+  logic [WORD_BYTES-1:0] m_axis_cpu_tkeep;
+  logic                  m_axis_cpu_tlast;
+  logic                  s_axis_cpu_tready;
+  logic                  irq;
+
+  // UNITS
+  kt_reg_if port_regs[NUM_PORTS] ();
+  kt_reg_if classifier_regs ();
+  kt_reg_if fdb_regs ();
+  kt_reg_if bm_regs ();
+  kt_reg_if sched_regs ();
+  kt_frame_if cpu_inject ();
+  kt_cell_if cpu_stream ();
+
+  assign cpu_stream.valid     = 1'b0;
+  assign cpu_stream.abort     = 1'b0;
+  assign cpu_stream.first     = 1'b0;
+  assign cpu_stream.last      = 1'b0;
+  assign cpu_stream.bytes     = '0;
+  assign cpu_stream.frame_len = '0;
+  assign cpu_stream.src_port  = '0;
+  assign cpu_stream.tclass    = '0;
+  assign cpu_stream.reason    = reason_e'(0);
+  assign cpu_stream.data      = '0;
+
+  kt_host #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_CELLS(4096)
+  ) u_host (
+      .core_clk         (core_clk),
+      .core_rst_n       (core_rst_n),
+      .s_axil_awvalid   (s_axil_awvalid),
+      .s_axil_awready   (s_axil_awready),
+      .s_axil_awaddr    (s_axil_awaddr),
+      .s_axil_awprot    (3'd0),
+      .s_axil_wvalid    (s_axil_wvalid),
+      .s_axil_wready    (s_axil_wready),
+      .s_axil_wdata     (s_axil_wdata),
+      .s_axil_wstrb     (s_axil_wstrb),
+      .s_axil_bvalid    (s_axil_bvalid),
+      .s_axil_bready    (s_axil_bready),
+      .s_axil_bresp     (s_axil_bresp),
+      .s_axil_arvalid   (s_axil_arvalid),
+      .s_axil_arready   (s_axil_arready),
+      .s_axil_araddr    (s_axil_araddr),
+      .s_axil_arprot    (3'd0),
+      .s_axil_rvalid    (s_axil_rvalid),
+      .s_axil_rready    (s_axil_rready),
+      .s_axil_rdata     (s_axil_rdata),
+      .s_axil_rresp     (s_axil_rresp),
+      .m_axis_cpu_tvalid(m_axis_cpu_tvalid),
+      .m_axis_cpu_tready(1'b1),
+      .m_axis_cpu_tdata (m_axis_cpu_tdata),
+      .m_axis_cpu_tkeep (m_axis_cpu_tkeep),
+      .m_axis_cpu_tlast (m_axis_cpu_tlast),
+      .s_axis_cpu_tvalid(1'b0),
+      .s_axis_cpu_tready(s_axis_cpu_tready),
+      .s_axis_cpu_tdata ('0),
+      .s_axis_cpu_tkeep ('0),
+      .s_axis_cpu_tlast (1'b0),
+      .irq              (irq),
+      .port_regs        (port_regs),
+      .classifier_regs  (classifier_regs),
+      .fdb_regs         (fdb_regs),
+      .bm_regs          (bm_regs),
+      .sched_regs       (sched_regs),
+      .cpu_inject       (cpu_inject),
+      .cpu_stream       (cpu_stream),
+      .bm_init_done     (1'b1),
+      .port_up          ('0),
+      .port_enabled     ('0)
+  );
+
+  // RESPONDERS
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : gen_port
+    kt_host_tb_responder #(
+        .WINDOW(int'(UNIT_PORT0) + port)
+    ) u_responder (
+        .core_clk  (core_clk),
+        .core_rst_n(core_rst_n),
+        .cycle     (cycle),
+        .regs      (port_regs[port])
+    );
+  end
+
+  kt_host_tb_responder #(
+      .WINDOW(int'(UNIT_CLASSIFIER))
+  ) u_classifier (
+      .core_clk  (core_clk),
+      .core_rst_n(core_rst_n),
+      .cycle     (cycle),
+      .regs      (classifier_regs)
+  );
+
+  kt_host_tb_responder #(
+      .WINDOW(int'(UNIT_FDB))
+  ) u_fdb (
+      .core_clk  (core_clk),
+      .core_rst_n(core_rst_n),
+      .cycle     (cycle),
+      .regs      (fdb_regs)
+  );
+
+  kt_host_tb_responder #(
+      .WINDOW(int'(UNIT_BM))
+  ) u_bm (
+      .core_clk  (core_clk),
+      .core_rst_n(core_rst_n),
+      .cycle     (cycle),
+      .regs      (bm_regs)
+  );
+
+  kt_host_tb_responder #(
+      .WINDOW(int'(UNIT_SCHED))
+  ) u_sched (
+      .core_clk  (core_clk),
+      .core_rst_n(core_rst_n),
+      .cycle     (cycle),
+      .regs      (sched_regs)
+  );
+
+  // CHECKS
+  int unsigned errors = 0;
+  int unsigned checks = 0;
+  int unsigned timeouts = 0;  // accesses that the test let time out
+
+  // Late answers that land in the request cycle of the next access on their window
+  int unsigned request_cycle_answers = 0;
+  always @(posedge core_clk) begin
+    if (core_rst_n && |(u_host.window_req & u_host.window_ack)) request_cycle_answers++;
+  end
+
+  function automatic void fail(string message);
+    errors++;
+    $display("ERROR at cycle %0d: %s", cycle, message);
+  endfunction
+
+  function automatic void expect_value(string what, logic [31:0] seen, logic [31:0] wanted);
+    checks++;
+    if (seen !== wanted) fail($sformatf("%s: got 0x%08h, expected 0x%08h", what, seen, wanted));
+  endfunction
+
+  function automatic logic [REG_ADDR_W-1:0] address(int unsigned window, int unsigned offset);
+    return {4'(window), 16'(offset)};
+  endfunction
+
+  // AXI4-LITE DRIVER
+  // Each task starts right after a clock edge and returns right after the edge that ends
+  // its response handshake.
+  task automatic axil_write(input logic [REG_ADDR_W-1:0] addr, input logic [31:0] data,
+                            input logic [3:0] strobes, output logic [1:0] resp);
+    s_axil_awvalid <= 1'b1;
+    s_axil_awaddr  <= addr;
+    s_axil_wvalid  <= 1'b1;
+    s_axil_wdata   <= data;
+    s_axil_wstrb   <= strobes;
+    do @(posedge core_clk); while (!(s_axil_awready && s_axil_wready));
+    s_axil_awvalid <= 1'b0;
+    s_axil_wvalid  <= 1'b0;
+    s_axil_bready  <= 1'b1;
+    do @(posedge core_clk); while (!s_axil_bvalid);
+    resp = s_axil_bresp;
+    s_axil_bready <= 1'b0;
+  endtask
+
+  task automatic axil_read(input logic [REG_ADDR_W-1:0] addr, output logic [31:0] data,
+                           output logic [1:0] resp);
+    s_axil_arvalid <= 1'b1;
+    s_axil_araddr  <= addr;
+    do @(posedge core_clk); while (!s_axil_arready);
+    s_axil_arvalid <= 1'b0;
+    s_axil_rready  <= 1'b1;
+    do @(posedge core_clk); while (!s_axil_rvalid);
+    data = s_axil_rdata;
+    resp = s_axil_rresp;
+    s_axil_rready <= 1'b0;
+  endtask
+
+  // A read whose data and response are checked against the responder's memory.
+  task automatic read_check(int unsigned window, int unsigned word, string what);
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    axil_read(address(window, 4 * word), data, resp);
+    expect_value({what, " response"}, 32'(resp), 32'(RESP_OKAY));
+    expect_value({what, " data"}, data, window_mem[window][word]);
+  endtask
+
+  // A read that times out: SLVERR with zero data, and the responder still owes its answer.
+  task automatic read_timeout(int unsigned window, int unsigned word, string what);
+    logic   [31:0] data;
+    logic   [ 1:0] resp;
+    longint        start;
+    window_delay[window] = LATE_DELAY;
+    start = cycle;
+    axil_read(address(window, 4 * word), data, resp);
+    window_delay[window] = 0;
+    timeouts++;
+    expect_value({what, " response"}, 32'(resp), 32'(RESP_SLVERR));
+    expect_value({what, " data"}, data, 32'd0);
+    checks++;
+    if (cycle - start < longint'(TIMEOUT)) fail({what, ": ended before the time-out"});
+    checks++;
+    if (window_pending[window] != 1) fail({what, ": the responder answered before the time-out"});
+  endtask
+
+  task automatic wait_answers();
+    int unsigned pending;
+    do begin
+      @(posedge core_clk);
+      pending = 0;
+      for (int window = 0; window < NUM_WINDOWS; window++) pending += window_pending[window];
+    end while (pending != 0);
+    repeat (4) @(posedge core_clk);
+  endtask
+
+  task automatic check_late_count(int unsigned wanted);
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    axil_read(address(UNIT_HOST, HOST_LATE_ANSWERS), data, resp);
+    expect_value("LATE_ANSWERS response", 32'(resp), 32'(RESP_OKAY));
+    expect_value("LATE_ANSWERS", data, wanted);
+  endtask
+
+  task automatic reset_core();
+    s_axil_awvalid <= 1'b0;
+    s_axil_wvalid  <= 1'b0;
+    s_axil_arvalid <= 1'b0;
+    s_axil_bready  <= 1'b0;
+    s_axil_rready  <= 1'b0;
+    core_rst_n     <= 1'b0;
+    repeat (10) @(posedge core_clk);
+  endtask
+
+  // TESTS
+  function automatic int unsigned present_window(int unsigned index);
+    int unsigned windows[$];
+    for (int port = 0; port < NUM_PORTS; port++) windows.push_back(int'(UNIT_PORT0) + port);
+    windows.push_back(UNIT_CLASSIFIER);
+    windows.push_back(UNIT_FDB);
+    windows.push_back(UNIT_BM);
+    windows.push_back(UNIT_SCHED);
+    return windows[index%windows.size()];
+  endfunction
+
+  // Every present window read and written at once latency and a slower one, the host
+  // window, an undecoded offset and absent windows.
+  task automatic test_access();
+    logic [31:0] data;
+    logic [1:0] resp;
+    int unsigned window;
+    for (int index = 0; index < int'(NUM_PORTS) + 4; index++) begin
+      window = present_window(index);
+      read_check(window, 3, $sformatf("window %0d read", window));
+      axil_write(address(window, 4 * 5), 32'hA5A5_0000 + 32'(window), 4'b1111, resp);
+      expect_value("write response", 32'(resp), 32'(RESP_OKAY));
+      expect_value("written word", window_mem[window][5], 32'hA5A5_0000 + 32'(window));
+      axil_write(address(window, 4 * 5), 32'h0000_7700, 4'b0010, resp);
+      expect_value("strobed write", window_mem[window][5], 32'hA5A5_7700 + 32'(window));
+      read_check(window, 5, $sformatf("window %0d read back", window));
+      window_delay[window] = 700;
+      read_check(window, 9, $sformatf("window %0d slow read", window));
+      window_delay[window] = 0;
+      axil_read(address(window, 16'h4000), data, resp);
+      expect_value("undecoded offset", 32'(resp), 32'(RESP_SLVERR));
+      expect_value("undecoded offset data", data, 32'd0);
+    end
+
+    axil_read(address(UNIT_HOST, HOST_ID), data, resp);
+    expect_value("host ID", data, ID_VALUE);
+    axil_read(address(int'(UNIT_PORT0) + NUM_PORTS, 0), data, resp);
+    expect_value("absent port window", 32'(resp), 32'(RESP_SLVERR));
+    axil_write(address(UNIT_SCHED + 1, 0), 32'd1, 4'b1111, resp);
+    expect_value("spare window", 32'(resp), 32'(RESP_SLVERR));
+    check_late_count(0);
+  endtask
+
+  // Answers after the time-out land while the host is idle, during the next access to the
+  // same window, in the request cycle of that access, and during an access to another window.
+  task automatic test_late();
+    logic   [31:0] data;
+    logic   [ 1:0] resp;
+    longint        due;
+
+    // Next access on the same window waits past the late answer.
+    read_timeout(UNIT_FDB, 7, "fdb read timed out");
+    window_delay[UNIT_FDB] = 600;
+    read_check(UNIT_FDB, 8, "fdb read after a late answer");
+    window_delay[UNIT_FDB] = 0;
+    checks++;
+    if (window_answers[UNIT_FDB] < 2) fail("fdb late answer never came");
+
+    // Late write answered while the host is idle.
+    window_delay[UNIT_PORT0] = LATE_DELAY;
+    axil_write(address(UNIT_PORT0, 4 * 2), 32'h1234_5678, 4'b1111, resp);
+    window_delay[UNIT_PORT0] = 0;
+    timeouts++;
+    expect_value("port write timed out", 32'(resp), 32'(RESP_SLVERR));
+    wait_answers();
+    read_check(UNIT_PORT0, 2, "port read after a late write");
+
+    // Late answer during an access to another window.
+    read_timeout(UNIT_BM, 4, "bm read timed out");
+    window_delay[UNIT_CLASSIFIER] = 600;
+    read_check(UNIT_CLASSIFIER, 4, "classifier read during a late bm answer");
+    window_delay[UNIT_CLASSIFIER] = 0;
+
+    // Late answer in the request cycle of the next access to its window. The read is
+    // offered two cycles ahead, because the host takes it one cycle after it sees it.
+    read_timeout(UNIT_SCHED, 11, "sched read timed out");
+    due = window_next_due[UNIT_SCHED];
+    while (cycle != due - 2) @(posedge core_clk);
+    read_check(UNIT_SCHED, 12, "sched read in the cycle of a late answer");
+    checks++;
+    if (request_cycle_answers != 1) fail("late sched answer missed the request cycle");
+
+    // Two time-outs in a row on one window, then a read after both answers.
+    read_timeout(UNIT_PORT0 + 1, 20, "port 1 first read timed out");
+    read_timeout(UNIT_PORT0 + 1, 21, "port 1 second read timed out");
+    wait_answers();
+    read_check(UNIT_PORT0 + 1, 22, "port 1 read after two late answers");
+
+    wait_answers();
+    check_late_count(timeouts);
+  endtask
+
+  // Accesses offered in the first cycle after a reset ends, with a late answer cut off by
+  // the reset. The write goes first after reset.
+  task automatic test_reset();
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    logic [ 1:0] write_resp;
+
+    read_check(UNIT_FDB, 1, "fdb read before reset");
+    read_timeout(UNIT_FDB, 2, "fdb read timed out before reset");
+    reset_core();
+    checks++;
+    if (window_pending[UNIT_FDB] != 0) fail("responder kept a request through reset");
+
+    core_rst_n <= 1'b1;
+    fork
+      axil_write(address(UNIT_FDB, 4 * 6), 32'hC0DE_0006, 4'b1111, write_resp);
+      axil_read(address(UNIT_FDB, 4 * 6), data, resp);
+    join
+    expect_value("write in the first cycle after reset", 32'(write_resp), 32'(RESP_OKAY));
+    expect_value("read in the first cycle after reset", 32'(resp), 32'(RESP_OKAY));
+    expect_value("read after the write of the first cycle", data, 32'hC0DE_0006);
+    expect_value("written word after reset", window_mem[UNIT_FDB][6], 32'hC0DE_0006);
+    check_late_count(0);
+
+    // A read alone in the first cycle, then a late answer counted after the reset.
+    reset_core();
+    core_rst_n <= 1'b1;
+    read_check(UNIT_BM, 3, "bm read in the first cycle after reset");
+    read_timeout(UNIT_BM, 4, "bm read timed out after reset");
+    read_check(UNIT_BM, 5, "bm read after the time-out");
+    wait_answers();
+    check_late_count(1);
+  endtask
+
+  // SEQUENCE
+  string test_name;
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "access";
+    fill_windows(32'h5EED_0001);
+    repeat (10) @(posedge core_clk);
+    core_rst_n <= 1'b1;
+    repeat (2) @(posedge core_clk);
+
+    case (test_name)
+      "access": test_access();
+      "late":   test_late();
+      "reset":  test_reset();
+      default:  fail({"unknown test ", test_name});
+    endcase
+
+    repeat (10) @(posedge core_clk);
+    if (errors == 0 && checks != 0) begin
+      $display("TEST PASSED %s: %0d checks, %0d time-outs", test_name, checks, timeouts);
+    end else begin
+      $display("TEST FAILED %s: %0d errors in %0d checks", test_name, errors, checks);
+    end
+    $finish;
+  end
+
+  initial begin
+    #(WATCHDOG * 2.778);
+    $display("TEST FAILED %s: no end after %0d cycles", test_name, WATCHDOG);
+    $finish;
+  end
+
+endmodule
