@@ -97,10 +97,11 @@ that applies:
 #. a new pMAC frame, if no pMAC frame is cut, ``hold`` is low and the frame is ready.
 
 Nothing is started while ``tx_enable`` is low or ``send_remote_fault`` is high. An mPacket
-already started is always finished. ``hold`` is registered before use, so a pMAC frame or
-continuation can still be picked in the cycle after ``hold`` rises. None is picked from the
-second cycle on, and a pick issues its header one cycle later. This register stage is part
-of HOLD's own timing and counts in the guard band that a gate schedule places before an
+already started is always finished. ``hold`` is registered before use, so a pick made in
+the first cycle in which ``hold`` is high still goes ahead, and no pMAC frame or
+continuation is picked from the next cycle on. A pick issues its header one cycle later, so
+a pMAC frame can start in the cycle after ``hold`` rises. This register stage is part of
+HOLD's own timing and counts in the guard band that a gate schedule places before an
 express window.
 
 ``verify_req`` and ``response_req`` are one-cycle pulses that set a pending flag each.
