@@ -9,6 +9,7 @@ JOBS ?= $(shell nproc)
 
 include tools/flow.mk
 include tools/synth.mk
+include tools/pnr.mk
 
 VERILATE_FLAGS := --assert --timing -Wall -Wno-fatal -O2 --x-assign unique --x-initial unique \
 	-CFLAGS "-O2" -j $(JOBS)
