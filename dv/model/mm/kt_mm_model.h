@@ -38,6 +38,16 @@ const char* to_string(SmdKind kind);
 // Data octets a non-final fragment must carry before it can be cut.
 inline unsigned min_fragment_data(unsigned add_frag_size) { return 60 + 64 * add_frag_size; }
 
+// A boundary cut (the fragment carries frame octets first to cut - 1) is legal when the
+// fragment has its minimum and at least 64 octets of the frame remain with the FCS.
+// length is the frame after padding, FCS excluded.
+bool cut_legal(unsigned first, unsigned length, unsigned add_frag_size, unsigned cut);
+
+// Boundaries a transmitter can take when it issues the frame in 8-octet words aligned to
+// the frame start and cuts at the first legal boundary at or after the fragment minimum
+// and the first octet not yet issued. In order, one for each word it may be issuing.
+std::vector<unsigned> word_cut_points(unsigned first, unsigned length, unsigned add_frag_size);
+
 // TRANSMIT
 
 enum class MpacketKind : uint8_t { Express, Start, Continuation, Verify, Response };
@@ -270,6 +280,12 @@ class MmReceiver {
   void check_transmit_rules(bool enabled, unsigned add_frag_size);
   void set_add_frag_size(unsigned add_frag_size) { rule_add_frag_size_ = add_frag_size; }
   const std::vector<std::string>& violations() const { return violations_; }
+
+  // Receive front end that aligns a lane-4 start to lane 0 (receive MAC Merge, "Receive
+  // front end"): a lane-0 start after a lane-4 start drops lanes 4 to 7 of the word before
+  // it, which hold only idle when the gap is 5 octets or more. Words are taken one word
+  // late while this is on. Off by default.
+  void set_lane_shift(bool enabled) { lane_shift_ = enabled; }
   const std::vector<unsigned>& gaps() const { return gaps_; }
 
  private:
@@ -284,6 +300,7 @@ class MmReceiver {
     uint64_t start_word = 0;
   };
 
+  void word_in(const XgmiiWord& word, unsigned lanes);
   void octet_in(uint8_t value, bool control, unsigned lane);
   void mpacket_start(unsigned lane);
   void mpacket_end(bool terminated);
@@ -308,6 +325,11 @@ class MmReceiver {
   std::vector<MpacketRecord> records_;
   LinkFault link_fault_ = LinkFault::None;
   uint64_t word_count_ = 0;
+
+  bool lane_shift_ = false;
+  bool shifted_ = false;
+  bool pending_ = false;
+  XgmiiWord pending_word_;
 
   bool rules_ = false;
   unsigned rule_add_frag_size_ = 0;

@@ -17,9 +17,19 @@ void MmReceiver::reset() {
   // An mPacket cut by the reset aborts the frame it carries. A reassembly that is open
   // between fragments is discarded.
   if (in_mpacket_ && raw_.size() >= OCTET_DATA) {
+    // The start word has been decoded, so its SMD error or fragment is counted.
     unsigned frame_count = 0;
     bool continuation = smd_decode(raw_[OCTET_SMD_C], &frame_count) == SmdKind::C;
     SmdKind kind = continuation ? SmdKind::C : smd_decode(raw_[OCTET_SMD], &frame_count);
+    if (!continuation && (raw_[OCTET_SMD_C] != PREAMBLE_OCTET || kind == SmdKind::C)) kind = SmdKind::Error;
+    if (kind == SmdKind::C) {
+      ++counters_.fragments;
+      events_.push_back({RxEventKind::Fragment, word_count_, false, RxStatus::Good, 0});
+    }
+    if (kind == SmdKind::Error || (kind == SmdKind::C && !pmac_.open)) {
+      ++counters_.smd_errors;
+      events_.push_back({RxEventKind::SmdError, word_count_, false, RxStatus::Good, 0});
+    }
     if (kind == SmdKind::E) {
       express_ = Context{};
       express_.open = true;
@@ -41,6 +51,8 @@ void MmReceiver::reset() {
   if (pmac_.open) end_frame(pmac_, false, RxStatus::Assembly);
   in_mpacket_ = false;
   raw_.clear();
+  shifted_ = false;
+  pending_ = false;
   rule_pmac_open_ = false;
   rule_frame_count_known_ = false;
   seen_end_ = false;
@@ -57,6 +69,24 @@ void MmReceiver::violation(const std::string& text) {
 }
 
 void MmReceiver::step(const XgmiiWord& word) {
+  if (!lane_shift_) {
+    word_in(word, 8);
+    return;
+  }
+  bool start0 = word.is_ctrl(0) && word.octet(0) == XGMII_START;
+  bool start4 = word.is_ctrl(4) && word.octet(4) == XGMII_START;
+  unsigned lanes = 8;
+  if (start0 && shifted_) {
+    lanes = 4;
+    shifted_ = false;
+  }
+  if (start4) shifted_ = true;
+  if (pending_) word_in(pending_word_, lanes);
+  pending_ = true;
+  pending_word_ = word;
+}
+
+void MmReceiver::word_in(const XgmiiWord& word, unsigned lanes) {
   bool sequence = false;
   for (unsigned lane = 0; lane < 8; lane += 4) {
     if (word.is_ctrl(lane) && word.octet(lane) == XGMII_SEQ && !in_mpacket_) {
@@ -69,7 +99,7 @@ void MmReceiver::step(const XgmiiWord& word) {
   }
   if (!sequence && word.is_idle()) link_fault_ = LinkFault::None;
   if (!sequence) {
-    for (unsigned lane = 0; lane < 8; ++lane) octet_in(word.octet(lane), word.is_ctrl(lane), lane);
+    for (unsigned lane = 0; lane < lanes; ++lane) octet_in(word.octet(lane), word.is_ctrl(lane), lane);
   }
   ++word_count_;
 }

@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdint>
 #include <limits>
 
@@ -43,6 +44,23 @@ const char* to_string(SmdKind kind) {
     case SmdKind::R: return "SMD-R";
     default: return "SMD?";
   }
+}
+
+// CUT RULE
+
+bool cut_legal(unsigned first, unsigned length, unsigned add_frag_size, unsigned cut) {
+  return cut >= first + min_fragment_data(add_frag_size) && cut + MIN_FRAGMENT_OCTETS - 4 <= length;
+}
+
+std::vector<unsigned> word_cut_points(unsigned first, unsigned length, unsigned add_frag_size) {
+  std::vector<unsigned> points;
+  unsigned minimum = first + min_fragment_data(add_frag_size);
+  for (unsigned edge = first; edge <= length; edge = (edge / 8 + 1) * 8) {
+    unsigned cut = std::max(edge, minimum);
+    if (!cut_legal(first, length, add_frag_size, cut)) continue;
+    if (points.empty() || points.back() != cut) points.push_back(cut);
+  }
+  return points;
 }
 
 // TRANSMITTER
