@@ -59,6 +59,12 @@ class CellSource {
   }
   size_t current() const { return current_; }
   bool sending() const { return sending_; }
+  // Holds back cell `cell` of the next frame that reaches it for `cycles` core cycles, as a
+  // stream that cannot deliver in time.
+  void stall_cell(unsigned cell, unsigned cycles) {
+    stall_cell_ = cell;
+    stall_left_ = cycles;
+  }
 
   void sample(bool credit, bool done) {
     if (credit) ++credits_;
@@ -86,6 +92,8 @@ class CellSource {
       }
     } else if (wait_ > 0) {
       --wait_;
+    } else if (enabled && stall_left_ > 0 && sending_ && offset_ == stall_cell_ * CELL_BYTES) {
+      --stall_left_;
     } else if (enabled && credits_ > 0 && (sending_ || !queue_.empty())) {
       if (!sending_) {
         current_ = queue_.front();
@@ -138,6 +146,8 @@ class CellSource {
   bool abort_pending_ = false;
   unsigned max_gap_ = 0;
   unsigned wait_ = 0;
+  unsigned stall_cell_ = 0;
+  unsigned stall_left_ = 0;
   std::mt19937 random_;
 };
 
@@ -152,6 +162,10 @@ struct TxEventCounts {
   uint64_t response_sent = 0;
   uint64_t underruns = 0;
   uint64_t aborted = 0;
+  // core cycle of each pulse
+  std::vector<uint64_t> hold_cycles;
+  std::vector<uint64_t> fragment_cycles;
+  std::vector<uint64_t> underrun_cycles;
 };
 
 class Bench {
@@ -212,6 +226,7 @@ class Bench {
   bool in_reset() const { return core_reset_left_ || xgmii_reset_left_; }
   bool tx_ready() const { return top_->tx_ready; }
   void allow_bad_frames(unsigned count) { bad_allowed_ += count; }
+  void allow_underruns(unsigned count) { underruns_allowed_ += count; }
   void allow_violation(const std::string& text) { allowed_violations_.push_back(text); }
   uint64_t core_cycles() const { return core_cycles_; }
   // Time of the last core edge, after which this cycle's inputs are driven.
@@ -224,6 +239,8 @@ class Bench {
   std::vector<Offered>& offered() { return offered_; }
   const TxEventCounts& events() const { return events_; }
   CellSource& source(bool express) { return express ? emac_ : pmac_; }
+  // Assertions of the bound checkers, on from the start.
+  void set_assertions(bool on) { context_->assertOn(on); }
 
   size_t offer(const Frame& frame, bool express) {
     std::vector<uint8_t> expect = frame.octets;
@@ -250,12 +267,21 @@ class Bench {
     return done();
   }
 
-  // Runs until every offered frame is done and the wire has been idle a while.
+  // Runs until every offered frame is done and the wire has been idle a while. The idle
+  // run is counted from the last credit, because the last words of a frame reach the pins
+  // after its cells are finished with.
   bool drain(uint64_t limit = 4000000) {
+    uint64_t settled = UINT64_MAX;
     bool ok = run_until(
         [&] {
-          return emac_.idle() && pmac_.idle() && emac_.credits() == TX_CELL_CREDITS &&
-                 pmac_.credits() == TX_CELL_CREDITS && idle_words_ > 64;
+          bool done = emac_.idle() && pmac_.idle() && emac_.credits() == TX_CELL_CREDITS &&
+                      pmac_.credits() == TX_CELL_CREDITS;
+          if (!done) {
+            settled = UINT64_MAX;
+          } else if (settled == UINT64_MAX) {
+            settled = words_.size();
+          }
+          return done && idle_words_ > 64 && words_.size() > settled + 64;
         },
         limit);
     if (!ok) fail("traffic did not drain (eMAC credits " + std::to_string(emac_.credits()) +
@@ -338,7 +364,7 @@ class Bench {
       for (const std::string& pattern : allowed_violations_) allowed |= text.find(pattern) != std::string::npos;
       if (!allowed) fail("transmit rule: " + text);
     }
-    expect(events_.underruns == 0, "underrun events " + std::to_string(events_.underruns));
+    expect(events_.underruns == underruns_allowed_, "underrun events " + std::to_string(events_.underruns));
     // one done for every frame offered since the last core reset, sent or dropped
     uint64_t express_count = 0;
     for (size_t index = offered_base_; index < offered_.size(); ++index) express_count += offered_[index].express;
@@ -404,6 +430,9 @@ class Bench {
       }
       events_.fragments += top_->ev_fragment;
       events_.holds += top_->ev_hold;
+      if (top_->ev_hold) events_.hold_cycles.push_back(core_cycles_);
+      if (top_->ev_fragment) events_.fragment_cycles.push_back(core_cycles_);
+      if (top_->ev_underrun) events_.underrun_cycles.push_back(core_cycles_);
       events_.verify_sent += top_->ev_verify_sent;
       events_.response_sent += top_->ev_response_sent;
       events_.underruns += top_->ev_underrun;
@@ -471,6 +500,7 @@ class Bench {
   bool verify_pulse_ = false;
   bool response_pulse_ = false;
   unsigned bad_allowed_ = 0;
+  uint64_t underruns_allowed_ = 0;
   uint64_t done_base_[2] = {0, 0};
   size_t offered_base_ = 0;
   std::vector<std::string> allowed_violations_;
@@ -1056,6 +1086,520 @@ void test_verify_response() {
   bench.report();
 }
 
+// CUT POSITION SWEEPS
+
+// One pMAC frame placed behind an express frame so that its /S/ falls in the lane wanted,
+// and a cut requested at one core cycle after the offer: by an express frame of 64 octets,
+// or by HOLD. With continuation set, an earlier express frame cuts the first fragment at
+// its minimum and the request cuts the continuation.
+struct CutSetup {
+  unsigned add_frag_size = 0;
+  unsigned start_lane = 0;
+  unsigned size = 1000;  // on the wire, FCS included
+  bool hold = false;
+  bool continuation = false;
+  uint64_t first_request = 0;  // continuation: cycle of the express frame that cuts at the minimum
+};
+
+struct CutRun {
+  enum class Kind { Before, Uncut, Cut } kind = Kind::Uncut;
+  unsigned first = 0;       // frame octet that starts the fragment
+  unsigned cut = 0;         // frame octets before the MCRC
+  unsigned start_lane = 0;  // /S/ of the fragment
+  unsigned mcrc_lane = 0;
+  int lead = 0;             // octets on the wire from the pins at the request to the cut
+  bool ok = true;
+};
+
+constexpr unsigned HOLD_CYCLES = 500;
+
+CutRun run_cut(const CutSetup& setup, uint64_t request, const std::string& name) {
+  Bench bench(name);
+  bench.set_preempt(true);
+  bench.set_add_frag_size(setup.add_frag_size);
+  bench.run_core(20);
+  // 64 octets put the next /S/ in lane 4 and 68 in lane 0, with no change of the deficit
+  bench.offer(tagged_frame(setup.start_lane == 4 ? 64 : 68, true, 1), true);
+  bench.offer(tagged_frame(setup.size, false, 2), false);
+  uint64_t base = bench.core_cycles();
+  uint64_t request_word = 0;
+  uint64_t release_word = UINT64_MAX;
+  uint64_t hold_cycle = 0;
+  bench.on_core_cycle([&] {
+    uint64_t cycle = bench.core_cycles() - base;
+    if (setup.continuation && cycle == setup.first_request) bench.offer(tagged_frame(64, true, 3), true);
+    if (cycle == request) {
+      request_word = bench.xgmii_words();
+      if (setup.hold) {
+        bench.set_hold(true);
+        hold_cycle = bench.core_cycles();
+      } else {
+        bench.offer(tagged_frame(64, true, 4), true);
+      }
+    }
+    if (setup.hold && cycle == request + HOLD_CYCLES) {
+      bench.set_hold(false);
+      release_word = bench.xgmii_words();
+    }
+  });
+  bench.run_core(request + HOLD_CYCLES + 10);
+  bench.on_core_cycle(nullptr);
+  bench.drain();
+  bench.check_traffic();
+
+  CutRun run;
+  const std::vector<MpacketRecord>& records = bench.receiver().mpackets();
+  long start = find_mpacket(bench.receiver(), SmdKind::S);
+  long fragment = setup.continuation ? find_mpacket(bench.receiver(), SmdKind::C) : start;
+  if (start < 0 || fragment < 0) {
+    bench.fail("no SMD-S or SMD-C mPacket for the pMAC frame");
+    run.ok = false;
+    bench.report(false);
+    return run;
+  }
+  if (setup.continuation) {
+    const MpacketRecord& first = records[static_cast<size_t>(start)];
+    unsigned minimum = min_fragment_data(setup.add_frag_size);
+    bench.expect(first.ends_mcrc && first.data_octets == minimum,
+                 "first fragment cut at its minimum of " + std::to_string(minimum) + " octets, carries " +
+                     std::to_string(first.data_octets));
+    run.first = first.data_octets;
+  }
+  // an express frame that went out ahead of the fragment leaves it uncut by this request
+  unsigned express_before = 0;
+  for (long index = setup.continuation ? start : 0; index < fragment; ++index) {
+    express_before += records[static_cast<size_t>(index)].smd == SmdKind::E;
+  }
+  const MpacketRecord& record = records[static_cast<size_t>(fragment)];
+  run.start_lane = record.start_lane;
+  if (!setup.hold && express_before >= 2) {
+    run.kind = CutRun::Kind::Before;
+  } else if (setup.hold && !setup.continuation && request_word <= record.start_word &&
+             record.start_word >= release_word) {
+    run.kind = CutRun::Kind::Before;
+  } else if (record.ends_mcrc) {
+    run.kind = CutRun::Kind::Cut;
+    run.cut = run.first + record.data_octets;
+    uint64_t mcrc = record.end_position - 4;
+    run.mcrc_lane = static_cast<unsigned>(mcrc % 8);
+    run.lead = static_cast<int>(static_cast<int64_t>(mcrc) - static_cast<int64_t>(request_word * 8));
+  }
+  if (!setup.continuation && run.kind != CutRun::Kind::Before) {
+    bench.expect(record.start_lane == setup.start_lane, "pMAC /S/ in lane " + std::to_string(record.start_lane) +
+                                                            ", wanted " + std::to_string(setup.start_lane));
+  }
+  if (setup.hold) {
+    // The continuation waits for HOLD to fall, and HOLD gives one event one cycle after it rises.
+    long next = find_mpacket(bench.receiver(), SmdKind::C, static_cast<size_t>(fragment) + 1);
+    if (run.kind == CutRun::Kind::Cut && next >= 0) {
+      bench.expect(records[static_cast<size_t>(next)].start_word >= release_word,
+                   "continuation at word " + std::to_string(records[static_cast<size_t>(next)].start_word) +
+                       " before HOLD fell at word " + std::to_string(release_word));
+    }
+    bench.expect(bench.events().hold_cycles.size() == 1 && bench.events().hold_cycles[0] == hold_cycle + 1,
+                 "one HOLD event, in the cycle after HOLD rose");
+  }
+  run.ok = bench.report(false) == 0;
+  return run;
+}
+
+// Checks a sweep of requests, one core cycle apart, against the cut rule: requests before
+// the fragment starts leave it whole, then every cut is a boundary that the rule allows for
+// the word being issued, each one cycle later cuts at the same or the next of them, every
+// one of them is reached, and the last requests leave the frame uncut.
+struct SweepResult {
+  int failures = 0;
+  long minimum_request = -1;  // first request that cut at the minimum
+  long last_minimum = -1;     // last request that cut at the minimum
+  unsigned cuts = 0;
+  int max_lead = 0;
+};
+
+SweepResult sweep_cut(const CutSetup& setup, const std::string& name) {
+  SweepResult result;
+  unsigned first = setup.continuation ? min_fragment_data(setup.add_frag_size) : 0;
+  std::vector<unsigned> points = word_cut_points(first, setup.size - 4, setup.add_frag_size);
+  std::vector<bool> reached(points.size(), false);
+  auto fail = [&](const std::string& what) {
+    if (result.failures++ < 12) std::printf("  FAIL %s: %s\n", name.c_str(), what.c_str());
+  };
+  int phase = 0;  // 0 before the fragment, 1 cutting, 2 past the last boundary
+  size_t at = 0;
+  unsigned uncut_run = 0;
+  // requests are offered from the first cycle after the frames
+  uint64_t request = setup.continuation ? setup.first_request + 1 : 1;
+  for (; request < 4000 && uncut_run < 6; ++request) {
+    CutRun run = run_cut(setup, request, name);
+    std::string where = "request at cycle " + std::to_string(request);
+    if (!run.ok) fail(where + ": traffic check failed");
+    if (run.kind == CutRun::Kind::Before) {
+      if (phase != 0) fail(where + ": fragment left whole after later requests had cut it");
+      continue;
+    }
+    if (run.kind == CutRun::Kind::Uncut) {
+      ++uncut_run;
+      if (phase == 1 && at + 1 < points.size()) {
+        fail(where + ": not cut, although the boundary " + std::to_string(points[at + 1]) + " was still legal");
+      }
+      if (phase == 0 && !points.empty()) fail(where + ": not cut, although a cut at the minimum was legal");
+      phase = 2;
+      continue;
+    }
+    uncut_run = 0;
+    ++result.cuts;
+    auto point = std::find(points.begin(), points.end(), run.cut);
+    if (point == points.end()) {
+      fail(where + ": cut after " + std::to_string(run.cut) + " frame octets, not a boundary the rule allows");
+      continue;
+    }
+    size_t index = static_cast<size_t>(point - points.begin());
+    reached[index] = true;
+    if (phase == 0 && index != 0) fail(where + ": first cut at " + std::to_string(run.cut) + ", not at the minimum");
+    if (phase == 1 && index != at && index != at + 1) {
+      fail(where + ": cut moved from " + std::to_string(points[at]) + " to " + std::to_string(run.cut) +
+           " in one cycle");
+    }
+    if (phase == 2) fail(where + ": cut after an uncut run");
+    if (index == 0) {
+      if (result.minimum_request < 0) result.minimum_request = static_cast<long>(request);
+      result.last_minimum = static_cast<long>(request);
+    }
+    phase = 1;
+    at = index;
+    if (run.cut % 4 != 0) fail(where + ": cut not a multiple of 4 octets from the frame start");
+    unsigned lane = (run.start_lane + run.cut - run.first) % 8;
+    if (run.mcrc_lane != lane || (lane != 0 && lane != 4)) {
+      fail(where + ": MCRC in lane " + std::to_string(run.mcrc_lane));
+    }
+    // A cut past the minimum is at most the transmit FIFO, the pipeline, the packer, the
+    // output register and the word being issued ahead of the pins, 16 words.
+    if (index > 0) {
+      result.max_lead = std::max(result.max_lead, run.lead);
+      if (run.lead > 128) fail(where + ": cut " + std::to_string(run.lead) + " octets after the pins");
+    }
+  }
+  if (uncut_run < 6 && !points.empty()) fail("sweep did not reach the end of the frame");
+  for (size_t index = 0; index < points.size(); ++index) {
+    if (!reached[index]) {
+      fail("no request cut at the legal boundary " + std::to_string(points[index]));
+      break;
+    }
+  }
+  if (points.empty() && result.cuts) fail("frame cut although no boundary is legal");
+  return result;
+}
+
+void finish_test(const std::string& name, int failures, const std::string& summary) {
+  std::printf("%s %s: %s\n", failures ? "FAIL" : "PASS", name.c_str(), summary.c_str());
+  if (failures) {
+    ++total_failed;
+  } else {
+    ++total_passed;
+  }
+}
+
+// Requests at every core cycle across a long frame, on the first fragment and on a
+// continuation that starts 4 octets into a word.
+void test_cut_position(unsigned start_lane, unsigned add_frag_size) {
+  std::string name = "cut_position_lane" + std::to_string(start_lane) + "_afs" + std::to_string(add_frag_size);
+  CutSetup setup;
+  setup.add_frag_size = add_frag_size;
+  setup.start_lane = start_lane;
+  SweepResult start = sweep_cut(setup, name);
+  std::printf("  SMD-S: %u cuts, the minimum for requests %ld to %ld, at most %d octets past the pins\n", start.cuts,
+              start.minimum_request, start.last_minimum, start.max_lead);
+  int failures = start.failures;
+  if (start.minimum_request >= 0) {
+    setup.continuation = true;
+    setup.first_request = static_cast<uint64_t>(start.minimum_request);
+    SweepResult next = sweep_cut(setup, name);
+    std::printf("  SMD-C: %u cuts, the minimum for requests %ld to %ld, at most %d octets past the pins\n", next.cuts,
+                next.minimum_request, next.last_minimum, next.max_lead);
+    failures += next.failures;
+  } else {
+    std::printf("  FAIL %s: no request cut the first fragment at its minimum\n", name.c_str());
+    ++failures;
+  }
+  finish_test(name, failures, "cut positions checked");
+}
+
+// Frames of 123 to 130 octets: a request at every cycle. A frame of 123 octets is never cut,
+// and above addFragSize 0 none is, at 124 to 127 the only cut is after octet 59, and at
+// 128 to 130 also after octet 63.
+void test_cut_123_130(unsigned start_lane) {
+  std::string name = "cut_123_130_lane" + std::to_string(start_lane);
+  int failures = 0;
+  unsigned cuts = 0;
+  for (unsigned add = 0; add < 4; ++add) {
+    for (unsigned size = 123; size <= 130; ++size) {
+      CutSetup setup;
+      setup.add_frag_size = add;
+      setup.start_lane = start_lane;
+      setup.size = size;
+      SweepResult result = sweep_cut(setup, name + "_afs" + std::to_string(add) + "_" + std::to_string(size));
+      failures += result.failures;
+      cuts += result.cuts;
+      if (size == 123 || add > 0) {
+        if (result.cuts) std::printf("  FAIL %s: frame of %u octets cut at addFragSize %u\n", name.c_str(), size, add);
+        failures += result.cuts ? 1 : 0;
+      }
+    }
+  }
+  finish_test(name, failures, std::to_string(cuts) + " cuts");
+}
+
+// A request in the cycle that reaches the octet where the fragment has its minimum cuts
+// exactly there, and one cycle later at the next legal boundary, for the first fragment
+// (minimum inside a word) and for a continuation (minimum on a word edge).
+void test_exact_minimum_request(unsigned start_lane) {
+  std::string name = "exact_minimum_request_lane" + std::to_string(start_lane);
+  int failures = 0;
+  for (unsigned add = 0; add < 4; ++add) {
+    for (int continuation = 0; continuation < 2; ++continuation) {
+      CutSetup setup;
+      setup.add_frag_size = add;
+      setup.start_lane = start_lane;
+      setup.size = 1000;
+      unsigned first = 0;
+      if (continuation) {
+        // the request that cuts the first fragment at its minimum
+        CutSetup probe = setup;
+        uint64_t request = 1;
+        for (; request < 400; ++request) {
+          CutRun run = run_cut(probe, request, name);
+          if (run.kind == CutRun::Kind::Cut) break;
+        }
+        setup.continuation = true;
+        setup.first_request = request;
+        first = min_fragment_data(add);
+      }
+      std::vector<unsigned> points = word_cut_points(first, setup.size - 4, add);
+      std::string label = name + (continuation ? " SMD-C" : " SMD-S") + " afs" + std::to_string(add);
+      long last_minimum = -1;
+      unsigned after = 0;
+      uint64_t request = continuation ? setup.first_request + 1 : 1;
+      for (; request < 800; ++request) {
+        CutRun run = run_cut(setup, request, name);
+        if (!run.ok) {
+          std::printf("  FAIL %s: traffic check failed at request %llu\n", label.c_str(),
+                      static_cast<unsigned long long>(request));
+          ++failures;
+        }
+        if (run.kind != CutRun::Kind::Cut) continue;
+        if (run.cut == points[0]) {
+          last_minimum = static_cast<long>(request);
+          continue;
+        }
+        if (last_minimum >= 0) after = run.cut;
+        break;
+      }
+      bool exact = last_minimum >= 0 && static_cast<long>(request) == last_minimum + 1 && after == points[1];
+      std::printf("  %s: request at cycle %ld cuts after %u octets, one cycle later after %u\n", label.c_str(),
+                  last_minimum, points[0], after);
+      if (!exact) {
+        std::printf("  FAIL %s: the request after the last one at the minimum does not cut at %u\n", label.c_str(),
+                    points[1]);
+        ++failures;
+      }
+    }
+  }
+  finish_test(name, failures, "minimum reached on its octet");
+}
+
+// HOLD rising at every cycle across a long frame cuts it like an express frame, and the
+// continuation waits for HOLD to fall.
+void test_hold_cut(unsigned start_lane) {
+  std::string name = "hold_cut_lane" + std::to_string(start_lane);
+  int failures = 0;
+  for (unsigned add : {0u, 3u}) {
+    CutSetup setup;
+    setup.add_frag_size = add;
+    setup.start_lane = start_lane;
+    setup.hold = true;
+    SweepResult result = sweep_cut(setup, name + "_afs" + std::to_string(add));
+    std::printf("  addFragSize %u: %u cuts, the minimum for HOLD rising at %ld to %ld, at most %d octets past the pins\n",
+                add, result.cuts, result.minimum_request, result.last_minimum, result.max_lead);
+    failures += result.failures;
+  }
+  finish_test(name, failures, "cut positions under HOLD checked");
+}
+
+// HOLD has one register stage. A pMAC frame whose single cell arrives in cycle 0 is picked
+// in cycle 1 on an idle port, so it still starts when HOLD rises in cycle 0 and waits for
+// HOLD to fall when HOLD rises in cycle -1. A continuation resumes only if picked no later
+// than one cycle after HOLD rises; its pick is two cycles before its fragment event.
+void test_hold_register_stage() {
+  std::string name = "hold_register_stage";
+  int failures = 0;
+  auto fail = [&](const std::string& what) {
+    if (failures++ < 12) std::printf("  FAIL %s: %s\n", name.c_str(), what.c_str());
+  };
+  // The latency table gives the pick of an express frame. A pMAC frame reaches the pins in
+  // the same transmit word at every phase of the offer, so it is picked in the same cycle.
+  for (unsigned phase = 0; phase < 12; ++phase) {
+    uint64_t start[2] = {0, 0};
+    for (int express = 0; express < 2; ++express) {
+      Bench bench(name);
+      bench.set_preempt(true);
+      bench.run_core(40 + phase);
+      bench.offer(tagged_frame(64, express != 0, 1), express != 0);
+      bench.drain();
+      if (!bench.receiver().mpackets().empty()) start[express] = bench.receiver().mpackets()[0].start_word;
+    }
+    if (start[0] != start[1] || !start[0]) {
+      fail("pMAC /S/ at word " + std::to_string(start[0]) + ", express at word " + std::to_string(start[1]) +
+           " for the same offer");
+    }
+  }
+  // new frames
+  for (int offset = -6; offset <= 6; ++offset) {
+    Bench bench(name);
+    bench.set_preempt(true);
+    bench.run_core(40);
+    uint64_t base = bench.core_cycles() + 10;
+    uint64_t release_word = UINT64_MAX;
+    uint64_t hold_cycle = base + static_cast<uint64_t>(8 + offset);
+    bench.on_core_cycle([&] {
+      uint64_t cycle = bench.core_cycles();
+      if (cycle == base + 8) bench.offer(tagged_frame(64, false, 1), false);
+      if (cycle == hold_cycle) bench.set_hold(true);
+      if (cycle == hold_cycle + HOLD_CYCLES) {
+        bench.set_hold(false);
+        release_word = bench.xgmii_words();
+      }
+    });
+    bench.run_core(HOLD_CYCLES + 40);
+    bench.on_core_cycle(nullptr);
+    bench.drain();
+    bench.check_traffic();
+    long start = find_mpacket(bench.receiver(), SmdKind::S);
+    bool sent_under_hold = start >= 0 && bench.receiver().mpackets()[static_cast<size_t>(start)].start_word < release_word;
+    bool expected = offset >= 0;
+    std::printf("  HOLD rises in core cycle %llu, %+d from the cell: frame %s, /S/ at transmit word %lld, HOLD fell at word %llu\n",
+                static_cast<unsigned long long>(hold_cycle), offset, sent_under_hold ? "sent" : "held",
+                start >= 0 ? static_cast<long long>(bench.receiver().mpackets()[static_cast<size_t>(start)].start_word) : -1LL,
+                static_cast<unsigned long long>(release_word));
+    if (sent_under_hold != expected) {
+      fail(std::string("HOLD rising ") + std::to_string(offset) + " cycles from the cell: frame " +
+           (sent_under_hold ? "picked two or more cycles after HOLD rose" : "held although picked in the cycle after HOLD rose"));
+    }
+    bench.expect(bench.events().hold_cycles.size() == 1 && bench.events().hold_cycles[0] == hold_cycle + 1,
+                 "one HOLD event, in the cycle after HOLD rose");
+    if (bench.report(false)) fail("traffic check failed at offset " + std::to_string(offset));
+  }
+  // continuations: an express frame cuts a frame at its minimum, HOLD rises around the pick
+  // of the continuation
+  CutSetup setup;
+  CutRun run;
+  uint64_t request = 1;
+  for (; request < 400; ++request) {
+    run = run_cut(setup, request, name);
+    if (run.kind == CutRun::Kind::Cut) break;
+  }
+  unsigned held = 0;
+  unsigned resumed = 0;
+  unsigned late_pick = 0;
+  for (uint64_t rise = request; rise < request + 200 && held + resumed < 200; ++rise) {
+    Bench bench(name);
+    bench.set_preempt(true);
+    bench.run_core(20);
+    bench.offer(tagged_frame(68, true, 1), true);
+    bench.offer(tagged_frame(1000, false, 2), false);
+    uint64_t base = bench.core_cycles();
+    uint64_t hold_cycle = base + rise;
+    bench.on_core_cycle([&] {
+      uint64_t cycle = bench.core_cycles();
+      if (cycle == base + request) bench.offer(tagged_frame(64, true, 3), true);
+      if (cycle == hold_cycle) bench.set_hold(true);
+      if (cycle == hold_cycle + HOLD_CYCLES) bench.set_hold(false);
+    });
+    bench.run_core(rise + HOLD_CYCLES + 10);
+    bench.on_core_cycle(nullptr);
+    bench.drain();
+    bench.check_traffic();
+    if (bench.report(false)) fail("traffic check failed, HOLD at cycle " + std::to_string(rise));
+    if (bench.events().fragment_cycles.empty()) {
+      fail("no continuation, HOLD at cycle " + std::to_string(rise));
+      continue;
+    }
+    uint64_t pick = bench.events().fragment_cycles[0] - 2;
+    if (pick >= hold_cycle + HOLD_CYCLES) {
+      ++held;
+    } else if (pick >= hold_cycle) {
+      ++resumed;
+      late_pick += pick == hold_cycle + 1;
+      if (pick > hold_cycle + 1) {
+        fail("continuation picked " + std::to_string(pick - hold_cycle) + " cycles after HOLD rose");
+      }
+    }
+  }
+  std::printf("  continuations: %u held, %u picked after HOLD rose (%u in the cycle after)\n", held, resumed, late_pick);
+  if (!held) fail("no continuation was held");
+  finish_test(name, failures, "HOLD timing checked");
+}
+
+// UNDERRUN
+
+// A frame whose third cell arrives 300 cycles late runs the transmit FIFO dry inside its
+// mPacket. The front end ends it with /E/ /T/, drops the rest, and the next frame is whole.
+// The checker treats an underrun as an error, so its assertions are off from the stall
+// until the underrun event has been seen.
+void test_underrun(bool express, unsigned size) {
+  std::string name = std::string("underrun_") + (express ? "express_" : "pmac_") + std::to_string(size);
+  Bench bench(name);
+  bench.set_preempt(true);
+  bench.run_core(20);
+  bench.source(express).stall_cell(2, 300);
+  size_t victim = bench.offer(tagged_frame(size, express, 1), express);
+  size_t next = bench.offer(tagged_frame(200, express, 2), express);
+  size_t other = bench.offer(tagged_frame(300, !express, 3), !express);
+  bench.offered()[victim].may_drop = true;
+  bench.allow_bad_frames(1);
+  bench.allow_underruns(1);
+  bench.allow_violation("without /T/ or holds /E/");
+  bench.allow_violation("bad FCS");
+  bench.set_assertions(false);
+  bool seen = bench.run_until([&] { return !bench.events().underrun_cycles.empty(); }, 4000);
+  bench.run_core(20);
+  bench.set_assertions(true);
+  bench.expect(seen, "underrun event");
+  bench.drain();
+  bench.offer(tagged_frame(400, express, 4), express);
+  bench.drain();
+  bench.check_traffic(false);
+
+  // the word after the last data: /E/ in lane 0, /T/ in lane 1, idle in lanes 2 to 7
+  unsigned tails = 0;
+  for (const XgmiiWord& word : bench.words()) {
+    tails += word.ctrl == 0xFF && (word.data & 0xFFFF) == (XGMII_ERROR | (XGMII_TERM << 8)) &&
+             (word.data >> 16) == 0x070707070707ull;
+  }
+  bench.expect(tails == 1, "one /E/ /T/ idle word on the wire, seen " + std::to_string(tails));
+  bench.expect(bench.events().underruns == 1, "one underrun event, seen " + std::to_string(bench.events().underruns));
+  bench.expect(!bench.offered()[victim].matched, "starved frame not received good");
+  bench.expect(bench.offered()[next].matched && bench.offered()[other].matched, "the next frames received whole");
+  unsigned code = 0;
+  for (const RxFrame& frame : bench.receiver().frames()) code += frame.status == RxStatus::Code;
+  bench.expect(code == 1, "starved frame received with a code error");
+  // The core read every octet of the starved frame, so it counts as sent, with its done
+  // pulse, credits and frame_end.
+  uint64_t frame_ends = express ? bench.events().express_frames : bench.events().pmac_frames;
+  uint64_t good = 0;
+  for (const Offered& item : bench.offered()) good += item.matched && item.express == express;
+  bench.expect(frame_ends == good + 1, "frame_end events " + std::to_string(frame_ends) + " for " +
+                                           std::to_string(good) + " good frames and the starved one");
+  long after = -1;
+  const std::vector<MpacketRecord>& records = bench.receiver().mpackets();
+  for (size_t index = 0; index < records.size(); ++index) {
+    if (records[index].has_error_char) after = static_cast<long>(index) + 1;
+  }
+  if (after > 0 && after < static_cast<long>(records.size())) {
+    std::printf("  mPacket after the underrun starts in lane %u\n", records[static_cast<size_t>(after)].start_lane);
+  }
+  bench.report();
+}
+
+
 using Test = std::pair<std::string, std::function<void()>>;
 
 std::vector<Test> tests(bool sweep) {
@@ -1087,6 +1631,24 @@ std::vector<Test> tests(bool sweep) {
       {"tx_disable_mid_frame", test_tx_disable},
       {"send_remote_fault", test_remote_fault},
       {"verify_response", test_verify_response},
+      {"cut_position_lane0_afs0", [] { test_cut_position(0, 0); }},
+      {"cut_position_lane0_afs1", [] { test_cut_position(0, 1); }},
+      {"cut_position_lane0_afs2", [] { test_cut_position(0, 2); }},
+      {"cut_position_lane0_afs3", [] { test_cut_position(0, 3); }},
+      {"cut_position_lane4_afs0", [] { test_cut_position(4, 0); }},
+      {"cut_position_lane4_afs1", [] { test_cut_position(4, 1); }},
+      {"cut_position_lane4_afs2", [] { test_cut_position(4, 2); }},
+      {"cut_position_lane4_afs3", [] { test_cut_position(4, 3); }},
+      {"cut_123_130_lane0", [] { test_cut_123_130(0); }},
+      {"cut_123_130_lane4", [] { test_cut_123_130(4); }},
+      {"exact_minimum_request_lane0", [] { test_exact_minimum_request(0); }},
+      {"exact_minimum_request_lane4", [] { test_exact_minimum_request(4); }},
+      {"hold_cut_lane0", [] { test_hold_cut(0); }},
+      {"hold_cut_lane4", [] { test_hold_cut(4); }},
+      {"hold_register_stage", test_hold_register_stage},
+      {"underrun_express_400", [] { test_underrun(true, 400); }},
+      {"underrun_express_404", [] { test_underrun(true, 404); }},
+      {"underrun_pmac_600", [] { test_underrun(false, 600); }},
   };
   if (sweep) {
     for (uint32_t seed = 100; seed < 140; ++seed) {
