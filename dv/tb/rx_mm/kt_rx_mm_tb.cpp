@@ -148,6 +148,11 @@ class Bench {
   void play_after_reset(const std::vector<XgmiiWord>& words) { after_reset_ = words; }
   void reset_core() { core_reset_left_ = RESET_CYCLES; }
   void set_rx_enable(bool enable) { top_->rx_enable = enable; }
+  // rx_enable low, with the model told of the input stop at once
+  void stop_input(bool stop) {
+    top_->rx_enable = !stop;
+    if (stop) model_.reset();
+  }
   void reset_rx() { rx_reset_left_ = RESET_CYCLES; }
   bool in_reset() const { return core_reset_left_ || rx_reset_left_; }
   bool rx_ready() const { return top_->rx_ready; }
@@ -739,6 +744,17 @@ struct RawStream {
     if (terminate) put(XGMII_TERM, true);
   }
 
+  // /S/ at an octet position of the stream, idle before it. Without terminate the mPacket
+  // is left open.
+  void mpacket_at(size_t position, const std::vector<uint8_t>& header, const std::vector<uint8_t>& body,
+                  bool terminate = true) {
+    while (octets.size() < position) put(XGMII_IDLE, true);
+    put(XGMII_START, true);
+    for (uint8_t value : header) put(value, false);
+    for (uint8_t value : body) put(value, false);
+    if (terminate) put(XGMII_TERM, true);
+  }
+
   // /S/ in lane 0 or 4 at the first place at least gap octets after the last /T/.
   void mpacket_after(unsigned gap, const std::vector<uint8_t>& header, const std::vector<uint8_t>& body) {
     size_t end = octets.size() - 1;
@@ -1171,6 +1187,504 @@ void test_reset(ResetKind kind) {
   bench.report();
 }
 
+// EXPECTED OUTCOMES
+
+// A frame on one context as the receive specification gives it for a hand-built stream.
+struct Expected {
+  bool express = false;
+  RxStatus status = RxStatus::Good;
+  std::vector<uint8_t> octets;  // good frames only
+};
+
+// The unit's frames and the model's must both be the expected ones, in order per context.
+void check_expected(Bench& bench, const std::vector<Expected>& expected) {
+  for (int express = 0; express < 2; ++express) {
+    const char* context = express ? "express" : "pMAC";
+    std::vector<const Expected*> want;
+    for (const Expected& item : expected) {
+      if (item.express == (express != 0)) want.push_back(&item);
+    }
+    std::vector<const DutFrame*> got;
+    for (const DutFrame& frame : bench.frames()) {
+      if (frame.express == (express != 0)) got.push_back(&frame);
+    }
+    std::vector<const RxFrame*> model;
+    for (const RxFrame& frame : bench.model().frames()) {
+      if (frame.express == (express != 0)) model.push_back(&frame);
+    }
+    bench.expect(got.size() == want.size(), std::string(context) + " frames: got " + std::to_string(got.size()) +
+                                                ", expected " + std::to_string(want.size()));
+    bench.expect(model.size() == want.size(), std::string(context) + " frames of the model: " +
+                                                  std::to_string(model.size()) + ", expected " +
+                                                  std::to_string(want.size()));
+    int reported = 0;
+    for (size_t index = 0; index < want.size(); ++index) {
+      const Expected& item = *want[index];
+      bool good = item.status == RxStatus::Good;
+      if (index < got.size()) {
+        bool same = got[index]->status == item.status && (!good || got[index]->octets == item.octets);
+        if (!same && reported++ < 6) {
+          bench.fail(std::string(context) + " frame " + std::to_string(index) + ": got " +
+                     to_string(got[index]->status) + ", expected " + to_string(item.status));
+        }
+      }
+      if (index < model.size()) {
+        bool same = model[index]->status == item.status && (!good || model[index]->octets == item.octets);
+        if (!same && reported++ < 6) {
+          bench.fail(std::string(context) + " frame " + std::to_string(index) + " of the model: " +
+                     to_string(model[index]->status) + ", expected " + to_string(item.status));
+        }
+      }
+    }
+  }
+}
+
+std::vector<uint8_t> slice(const std::vector<uint8_t>& octets, size_t from, size_t to) {
+  return std::vector<uint8_t>(octets.begin() + static_cast<long>(from), octets.begin() + static_cast<long>(to));
+}
+
+// SHORT GAPS AND LANE 4
+
+// An mPacket that starts in lane 0 or 4, ended by /T/ and followed after a gap of 1 to 4
+// octets (/T/ included) by an mPacket that starts in lane 0 or 4. After a lane-4 start the
+// front end drops lanes 4 to 7 of the word before a lane-0 start, which then hold the /T/,
+// so the first mPacket ends as a code error at the next start. Every other case is whole.
+// Express pairs, and pMAC pairs whose second mPacket is the final fragment of the first.
+void test_short_gap(unsigned first_lane) {
+  std::string name = "short_gap_after_lane" + std::to_string(first_lane) + "_start";
+  Stimulus frames;
+  RawStream raw;
+  std::vector<Expected> expected;
+  unsigned cases = 0;
+  unsigned lost = 0;
+  unsigned frame_count = 0;
+  for (unsigned next_lane : {0u, 4u}) {
+    for (unsigned gap = 1; gap <= 4; ++gap) {
+      for (int pmac = 0; pmac < 2; ++pmac) {
+        bool loss = first_lane == 4 && next_lane == 0;
+        raw.align();
+        size_t start = raw.octets.size() + first_lane;
+        unsigned body = pmac ? 64 : 72;  // data and check octets of the first mPacket
+        while ((start + OCTET_DATA + body + gap) % 8 != next_lane) ++body;
+        size_t next = start + OCTET_DATA + body + gap;
+        if (!pmac) {
+          Frame first = frames.frame(body);
+          Frame second = frames.frame(80);
+          raw.mpacket_at(start, start_header(SMD_E), with_check(first.octets, crc32_of(first.octets)));
+          raw.mpacket_at(next, start_header(SMD_E), with_check(second.octets, crc32_of(second.octets)));
+          expected.push_back({true, loss ? RxStatus::Code : RxStatus::Good, first.octets});
+          expected.push_back({true, RxStatus::Good, second.octets});
+        } else {
+          Frame frame = frames.frame(body - 4 + 80 + 4);
+          std::vector<uint8_t> head = slice(frame.octets, 0, body - 4);
+          std::vector<uint8_t> tail = slice(frame.octets, body - 4, frame.octets.size());
+          uint32_t crc = crc32_of(head);
+          unsigned count = frame_count++ & 3u;
+          raw.mpacket_at(start, start_header(SMD_S[count]), with_check(head, crc ^ MCRC_XOR));
+          raw.mpacket_at(next, continuation_header(count, 0), with_check(tail, crc32_of(tail.data(), tail.size(), crc)));
+          // a lost /T/ discards the frame, and its continuation then finds no frame open
+          expected.push_back({false, loss ? RxStatus::Code : RxStatus::Good, frame.octets});
+        }
+        Frame after = frames.frame(100);
+        raw.mpacket(start_header(SMD_E), with_check(after.octets, crc32_of(after.octets)));
+        expected.push_back({true, RxStatus::Good, after.octets});
+        ++cases;
+        lost += loss;
+      }
+    }
+  }
+  Bench bench(name);
+  bench.model().set_lane_shift(true);
+  bench.play(raw.words());
+  bench.drain();
+  check_expected(bench, expected);
+  bench.compare_model();
+  std::printf("  %u pairs, %u of them with the /T/ lost\n", cases, lost);
+  bench.report();
+}
+
+// SMD KINDS
+
+// SMD-E, SMD-S0 to SMD-S3, SMD-C0 to SMD-C3 with every fragment count, SMD-V and SMD-R.
+// Four frames of 1,522 octets are cut at every minimum by HOLD, with verify, response and
+// express mPackets between fragments.
+void test_smd_every_kind() {
+  Stimulus stimulus;
+  stimulus.tx.set_preempt_active(true);
+  for (unsigned frame = 0; frame < 5; ++frame) {
+    stimulus.tx.set_add_frag_size(frame & 1u);
+    stimulus.preemptable(1522);
+    stimulus.step_to_next_start();
+    unsigned steps = 0;
+    while (stimulus.tx.busy()) {
+      uint64_t cut = stimulus.tx.first_cut_octet();
+      stimulus.tx.set_hold(cut != UINT64_MAX && stimulus.tx.octet_time() + 16 >= cut);
+      if (++steps == 100) {
+        stimulus.tx.request_verify();
+        stimulus.tx.request_response();
+        stimulus.express(64 + 50 * frame);
+      }
+      stimulus.step();
+    }
+    stimulus.tx.set_hold(false);
+  }
+  stimulus.finish();
+  bool starts[4] = {};
+  bool continuations[4][4] = {};
+  unsigned kinds[5] = {};
+  for (const MpacketInfo& info : stimulus.tx.mpackets()) {
+    ++kinds[static_cast<unsigned>(info.kind)];
+    if (info.kind == MpacketKind::Start) starts[info.frame_count] = true;
+    if (info.kind == MpacketKind::Continuation) continuations[info.frame_count][info.frag_count] = true;
+  }
+  bool every = kinds[0] && kinds[3] && kinds[4];
+  for (unsigned count = 0; count < 4; ++count) {
+    every = every && starts[count];
+    for (unsigned fragment = 0; fragment < 4; ++fragment) every = every && continuations[count][fragment];
+  }
+  std::printf("  express %u, starts %u, continuations %u, verify %u, response %u\n", kinds[0], kinds[1], kinds[2],
+              kinds[3], kinds[4]);
+  if (!every) {
+    std::printf("  FAIL smd_every_kind: the stimulus lacks an SMD or a frame and fragment count pair\n");
+    ++total_failed;
+  }
+  run_against_model("smd_every_kind", stimulus);
+}
+
+// DISCARDS AND ERRORS
+
+// Builds pMAC fragments by hand and keeps the check of the frame across them.
+struct PmacFrame {
+  RawStream& raw;
+  Frame frame;
+  unsigned count;
+  size_t offset = 0;
+  uint32_t crc = 0;
+  unsigned fragments = 0;
+
+  PmacFrame(RawStream& stream, const Frame& item, unsigned frame_count)
+      : raw(stream), frame(item), count(frame_count & 3u) {}
+
+  std::vector<uint8_t> header(int frag_code = -1) const {
+    if (fragments == 0) return start_header(SMD_S[count]);
+    std::vector<uint8_t> result = continuation_header(count, (fragments - 1) & 3u);
+    if (frag_code >= 0) result[6] = static_cast<uint8_t>(frag_code);
+    return result;
+  }
+
+  // The next `octets` of the frame with an MCRC, or the rest with the FCS.
+  void fragment(size_t octets) {
+    std::vector<uint8_t> piece = slice(frame.octets, offset, offset + octets);
+    crc = crc32_of(piece.data(), piece.size(), crc);
+    offset += octets;
+    bool last = offset == frame.octets.size();
+    raw.mpacket(header(), with_check(piece, last ? crc : crc ^ MCRC_XOR));
+    ++fragments;
+  }
+
+  void rest() { fragment(frame.octets.size() - offset); }
+};
+
+// Every pMAC discard reason and every express receive error the receive specification
+// lists, each followed by good frames. Frames go on the wire in lane 0 after a gap of 12.
+void test_discard_reasons() {
+  Stimulus frames;
+  RawStream raw;
+  std::vector<Expected> expected;
+  unsigned smd_errors = 0;
+  unsigned counter = 0;
+  auto good_pmac = [&] {
+    Frame frame = frames.frame(90);
+    raw.mpacket(start_header(SMD_S[counter++ & 3u]), with_check(frame.octets, crc32_of(frame.octets)));
+    expected.push_back({false, RxStatus::Good, frame.octets});
+  };
+  auto good_express = [&] {
+    Frame frame = frames.frame(70);
+    raw.mpacket(start_header(SMD_E), with_check(frame.octets, crc32_of(frame.octets)));
+    expected.push_back({true, RxStatus::Good, frame.octets});
+  };
+  auto pmac = [&](unsigned size) { return PmacFrame(raw, frames.frame(size), counter++); };
+
+  // SMD-S while a frame is open
+  {
+    PmacFrame open = pmac(200);
+    open.fragment(60);
+    expected.push_back({false, RxStatus::Assembly, {}});
+    good_pmac();
+  }
+  // unknown fragment count code, then the rest finds no frame open
+  {
+    PmacFrame open = pmac(300);
+    open.fragment(60);
+    std::vector<uint8_t> piece = slice(open.frame.octets, 60, 120);
+    std::vector<uint8_t> header = continuation_header(open.count, 0);
+    header[6] = 0x55;
+    raw.mpacket(header, with_check(piece, crc32_of(piece.data(), piece.size(), open.crc) ^ MCRC_XOR));
+    expected.push_back({false, RxStatus::Assembly, {}});
+    raw.mpacket(continuation_header(open.count, 1), with_check(piece, 0));
+    ++smd_errors;
+    good_pmac();
+  }
+  // wrong frame count, wrong fragment count
+  for (int wrong_frame = 1; wrong_frame >= 0; --wrong_frame) {
+    PmacFrame open = pmac(200);
+    open.fragment(60);
+    std::vector<uint8_t> piece = slice(open.frame.octets, 60, open.frame.octets.size());
+    uint32_t check = crc32_of(piece.data(), piece.size(), open.crc);
+    raw.mpacket(wrong_frame ? continuation_header(open.count + 1, 0) : continuation_header(open.count, 1),
+                with_check(piece, check));
+    expected.push_back({false, RxStatus::Assembly, {}});
+    good_pmac();
+  }
+  // SMD-C with no frame open
+  {
+    Frame frame = frames.frame(100);
+    raw.mpacket(continuation_header(2, 0), with_check(frame.octets, crc32_of(frame.octets)));
+    ++smd_errors;
+    good_pmac();
+  }
+  // /E/ in a continuation
+  {
+    PmacFrame open = pmac(200);
+    open.fragment(60);
+    raw.align();
+    raw.put(XGMII_START, true);
+    for (uint8_t value : continuation_header(open.count, 0)) raw.put(value, false);
+    for (size_t index = 60; index < 100; ++index) raw.put(open.frame.octets[index], false);
+    raw.put(XGMII_ERROR, true);
+    for (size_t index = 101; index < open.frame.octets.size(); ++index) raw.put(open.frame.octets[index], false);
+    raw.put(XGMII_TERM, true);
+    expected.push_back({false, RxStatus::Code, {}});
+    good_pmac();
+  }
+  // MCRC on a fragment under 64 octets, and a check that is neither FCS nor MCRC on a
+  // start and on a continuation
+  {
+    PmacFrame open = pmac(200);
+    std::vector<uint8_t> piece = slice(open.frame.octets, 0, 40);
+    raw.mpacket(open.header(), with_check(piece, crc32_of(piece) ^ MCRC_XOR));
+    expected.push_back({false, RxStatus::Assembly, {}});
+    good_pmac();
+  }
+  {
+    PmacFrame open = pmac(200);
+    std::vector<uint8_t> piece = slice(open.frame.octets, 0, 60);
+    raw.mpacket(open.header(), with_check(piece, crc32_of(piece) ^ 0x00FF0000u));
+    expected.push_back({false, RxStatus::Assembly, {}});
+    good_pmac();
+  }
+  {
+    PmacFrame open = pmac(200);
+    open.fragment(60);
+    std::vector<uint8_t> piece = slice(open.frame.octets, 60, open.frame.octets.size());
+    raw.mpacket(open.header(), with_check(piece, crc32_of(piece.data(), piece.size(), open.crc) ^ 0x01u));
+    expected.push_back({false, RxStatus::Assembly, {}});
+    good_pmac();
+  }
+  // a reassembly that passes 1,518 octets
+  {
+    PmacFrame open = pmac(1600);
+    open.fragment(700);
+    open.fragment(700);
+    open.rest();
+    expected.push_back({false, RxStatus::Oversize, {}});
+    good_pmac();
+  }
+  // a whole frame of 30 octets with its FCS
+  {
+    Frame frame = frames.frame(34);
+    raw.mpacket(start_header(SMD_S[counter++ & 3u]), with_check(frame.octets, crc32_of(frame.octets)));
+    expected.push_back({false, RxStatus::Runt, {}});
+    good_pmac();
+  }
+  // a continuation ended by the next start word
+  {
+    PmacFrame open = pmac(200);
+    open.fragment(60);
+    std::vector<uint8_t> piece = slice(open.frame.octets, 60, 120);
+    raw.mpacket(open.header(), piece, false);
+    while (raw.octets.size() % 8) raw.put(0xA5, false);
+    expected.push_back({false, RxStatus::Code, {}});
+    Frame frame = frames.frame(90);
+    raw.put(XGMII_START, true);
+    for (uint8_t value : start_header(SMD_S[counter++ & 3u])) raw.put(value, false);
+    for (uint8_t value : with_check(frame.octets, crc32_of(frame.octets))) raw.put(value, false);
+    raw.put(XGMII_TERM, true);
+    expected.push_back({false, RxStatus::Good, frame.octets});
+  }
+  // SMD errors between fragments leave the reassembly open: a control character in the
+  // start word, an unknown SMD, and SMD-C after six preamble octets
+  for (int kind = 0; kind < 3; ++kind) {
+    PmacFrame open = pmac(250);
+    open.fragment(60);
+    Frame other = frames.frame(100);
+    std::vector<uint8_t> body = with_check(other.octets, crc32_of(other.octets));
+    if (kind == 0) {
+      raw.align();
+      raw.put(XGMII_START, true);
+      for (int index = 0; index < 3; ++index) raw.put(0x55, false);
+      raw.put(XGMII_ERROR, true);
+      for (uint8_t value : body) raw.put(value, false);
+      raw.put(XGMII_TERM, true);
+    } else {
+      raw.mpacket(start_header(kind == 1 ? 0x00 : SMD_C[open.count]), body);
+    }
+    ++smd_errors;
+    open.rest();
+    expected.push_back({false, RxStatus::Good, open.frame.octets});
+  }
+
+  // express: oversize, /E/, another control character, the next start, runt, bad FCS, MCRC
+  {
+    Frame big = frames.frame(1600);
+    raw.mpacket(start_header(SMD_E), with_check(big.octets, crc32_of(big.octets)));
+    expected.push_back({true, RxStatus::Oversize, {}});
+    good_express();
+    for (uint8_t character : {XGMII_ERROR, XGMII_IDLE}) {
+      Frame frame = frames.frame(100);
+      raw.align();
+      raw.put(XGMII_START, true);
+      for (uint8_t value : start_header(SMD_E)) raw.put(value, false);
+      for (size_t index = 0; index < 50; ++index) raw.put(frame.octets[index], false);
+      raw.put(character, true);
+      for (size_t index = 51; index < frame.octets.size(); ++index) raw.put(frame.octets[index], false);
+      raw.put(XGMII_TERM, true);
+      expected.push_back({true, RxStatus::Code, {}});
+      good_express();
+    }
+    Frame cut = frames.frame(100);
+    raw.mpacket(start_header(SMD_E), slice(cut.octets, 0, 50), false);
+    while (raw.octets.size() % 8) raw.put(0xA5, false);
+    expected.push_back({true, RxStatus::Code, {}});
+    Frame next = frames.frame(80);
+    raw.put(XGMII_START, true);
+    for (uint8_t value : start_header(SMD_E)) raw.put(value, false);
+    for (uint8_t value : with_check(next.octets, crc32_of(next.octets))) raw.put(value, false);
+    raw.put(XGMII_TERM, true);
+    expected.push_back({true, RxStatus::Good, next.octets});
+    Frame runt = frames.frame(44);
+    raw.mpacket(start_header(SMD_E), with_check(runt.octets, crc32_of(runt.octets)));
+    expected.push_back({true, RxStatus::Runt, {}});
+    Frame bad = frames.frame(100);
+    raw.mpacket(start_header(SMD_E), with_check(bad.octets, crc32_of(bad.octets) ^ 0x80000000u));
+    expected.push_back({true, RxStatus::Fcs, {}});
+    raw.mpacket(start_header(SMD_E), with_check(bad.octets, crc32_of(bad.octets) ^ MCRC_XOR));
+    expected.push_back({true, RxStatus::Fcs, {}});
+    good_express();
+  }
+
+  Bench bench("discard_reasons");
+  bench.play(raw.words());
+  bench.drain();
+  check_expected(bench, expected);
+  bench.compare_model();
+  const MmCounters& counters = bench.model().counters();
+  bench.expect(counters.smd_errors == smd_errors, "model: " + std::to_string(counters.smd_errors) +
+                                                      " SMD errors, expected " + std::to_string(smd_errors));
+  bench.expect(bench.events().smd_errors == smd_errors, "SMD errors " + std::to_string(bench.events().smd_errors) +
+                                                            ", expected " + std::to_string(smd_errors));
+  unsigned assembly = 0;
+  for (const Expected& item : expected) assembly += item.status == RxStatus::Assembly;
+  bench.expect(bench.events().assembly_errors == assembly, "assembly errors " +
+                                                               std::to_string(bench.events().assembly_errors) +
+                                                               ", expected " + std::to_string(assembly));
+  bench.expect(bench.events().assembly_ok == 3, "assembly OK " + std::to_string(bench.events().assembly_ok) +
+                                                    ", expected 3");
+  bench.report();
+}
+
+// An input stop (rx_enable low for 300 receive cycles) in the middle of a continuation
+// ends the frame with RX_ABORT once. A stop while the reassembly is open between fragments
+// discards it with RX_ASSEMBLY, and its continuation then finds no frame open.
+void test_stop_pmac(bool mid_fragment) {
+  std::string name = mid_fragment ? "stop_mid_fragment" : "stop_between_fragments";
+  Stimulus frames;
+  RawStream first;
+  RawStream second;
+  PmacFrame open(first, frames.frame(1000), 1);
+  open.fragment(600);
+  PmacFrame rest(second, open.frame, 1);
+  rest.offset = open.offset;
+  rest.crc = open.crc;
+  rest.fragments = open.fragments;
+  rest.rest();
+  std::vector<XgmiiWord> start = first.words();
+  std::vector<XgmiiWord> continuation = second.words();
+
+  RawStream after;
+  Frame express = frames.frame(200);
+  Frame pmac = frames.frame(300);
+  after.mpacket(start_header(SMD_E), with_check(express.octets, crc32_of(express.octets)));
+  after.mpacket(start_header(SMD_S[2]), with_check(pmac.octets, crc32_of(pmac.octets)));
+
+  Bench bench(name);
+  bench.play(start);
+  if (mid_fragment) {
+    bench.play(continuation);
+    uint64_t target = start.size() + continuation.size() / 2;
+    bench.run_until([&] { return bench.words_played() >= target; }, 100000);
+  } else {
+    bench.run_until([&] { return bench.words_waiting() == 0; }, 100000);
+    bench.run_xgmii(40);
+  }
+  bench.stop_input(true);
+  bench.run_xgmii(300);
+  bench.stop_input(false);
+  bench.run_until([&] { return bench.words_waiting() == 0; }, 100000);
+  bench.run_xgmii(20);
+  if (!mid_fragment) bench.play(continuation);
+  bench.play(after.words());
+  bench.drain();
+  std::vector<Expected> expected = {
+      {false, mid_fragment ? RxStatus::Abort : RxStatus::Assembly, {}},
+      {true, RxStatus::Good, express.octets},
+      {false, RxStatus::Good, pmac.octets},
+  };
+  check_expected(bench, expected);
+  bench.compare_model();
+  bench.expect(bench.events().assembly_errors == (mid_fragment ? 0u : 1u), "assembly errors " +
+                                                                             std::to_string(bench.events().assembly_errors));
+  bench.expect(bench.events().smd_errors == (mid_fragment ? 0u : 1u), "SMD errors " +
+                                                                        std::to_string(bench.events().smd_errors));
+  bench.report();
+}
+
+// The final fragment of a pMAC frame lost with the SMD-S mPacket after it, where that next
+// frame is cut, and where it is whole in one mPacket so that the frame after it starts.
+void test_drop_final_and_next_start_variant(bool next_whole, uint64_t pmac_frame) {
+  std::string name = std::string("drop_final_and_next_start_") + (next_whole ? "whole_next" : "frame") +
+                     std::to_string(pmac_frame);
+  Stimulus stimulus;
+  stimulus.use_link = true;
+  MmFault fault;
+  fault.kind = MmFault::Kind::DropFinalAndNextStart;
+  fault.pmac_frame = pmac_frame;
+  stimulus.link.add_fault(fault);
+  stimulus.tx.set_preempt_active(true);
+  // a cut frame after the lost start closes the reassembly left open
+  for (unsigned frame = 0; frame < pmac_frame + 3; ++frame) {
+    bool whole = next_whole && frame == pmac_frame + 1;
+    stimulus.preemptable(whole ? 200 : 1000);
+    stimulus.step_to_next_start();
+    for (unsigned cut = 0; cut < 2 && !whole; ++cut) {
+      uint64_t point = stimulus.tx.first_cut_octet();
+      if (point == UINT64_MAX) break;
+      stimulus.express(80, point + 24);
+      stimulus.step_to_next_start();
+      stimulus.step_to_next_start();
+    }
+    while (stimulus.tx.busy()) stimulus.step();
+  }
+  stimulus.express(100);
+  stimulus.finish();
+  if (stimulus.link.mpackets_dropped() != 2) {
+    std::printf("  FAIL fault_%s: link dropped %llu mPackets, not 2\n", name.c_str(),
+                static_cast<unsigned long long>(stimulus.link.mpackets_dropped()));
+    ++total_failed;
+  }
+  run_against_model("fault_" + name, stimulus);
+}
+
 
 using Test = std::pair<std::string, std::function<void()>>;
 
@@ -1222,6 +1736,15 @@ std::vector<Test> tests(bool sweep) {
       {"reset_rx_frame_in_fifo", [] { test_reset(ResetKind::RxFrameInFifo); }},
       {"reset_core_mid_frame", [] { test_reset(ResetKind::CoreMidFrame); }},
       {"rx_disable_mid_frame", [] { test_reset(ResetKind::DisableMidFrame); }},
+      {"short_gap_after_lane0_start", [] { test_short_gap(0); }},
+      {"short_gap_after_lane4_start", [] { test_short_gap(4); }},
+      {"smd_every_kind", test_smd_every_kind},
+      {"discard_reasons", test_discard_reasons},
+      {"stop_mid_fragment", [] { test_stop_pmac(true); }},
+      {"stop_between_fragments", [] { test_stop_pmac(false); }},
+      {"fault_drop_final_and_next_start_frame1", [] { test_drop_final_and_next_start_variant(false, 1); }},
+      {"fault_drop_final_and_next_start_whole_next0", [] { test_drop_final_and_next_start_variant(true, 0); }},
+      {"fault_drop_final_and_next_start_whole_next2", [] { test_drop_final_and_next_start_variant(true, 2); }},
   };
   if (sweep) {
     for (uint32_t seed = 100; seed < 200; ++seed) {

@@ -32,21 +32,28 @@ $(RX_MM_TB_BIN): rtl/rx_mm/kt_rx_mm.f $(RX_MM_TB_SOURCES) $(RX_MM_TB_CPP) $(wild
 		dv/tb/rx_mm/kt_rx_mm_tb_top.sv $(abspath $(RX_MM_TB_CPP)) \
 		-CFLAGS "-std=c++17 -I$(abspath dv/model/common) -I$(abspath dv/model/mm)" -LDFLAGS -lz
 
+# Tests that fail on the current design, listed in the README's known issues. They still
+# run, and their failure is reported without failing the target.
+RX_MM_KNOWN_FAIL :=
+
 # Each test runs in its own process, so an assertion that stops one does not hide the rest.
 # $(1) is the extra option of the run.
 define rx_mm_run
-	@passed=0; failed=0; \
+	@passed=0; failed=0; known=0; \
 	for test in $$($(RX_MM_TB_BIN) --list $(1)); do \
 		if $(RX_MM_TB_BIN) $(1) --test=$$test > $(RX_MM_TB_DIR)/$$test.log 2>&1; then \
 			passed=$$((passed + 1)); grep -E '^(PASS|  )' $(RX_MM_TB_DIR)/$$test.log || true; \
+		elif [[ " $(RX_MM_KNOWN_FAIL) " == *" $$test "* ]]; then \
+			known=$$((known + 1)); grep -m 20 -vE '^(- |[0-9]+ passed)' $(RX_MM_TB_DIR)/$$test.log || true; \
+			echo "RESULT KNOWN-FAIL test-rx_mm-$$test"; \
 		else \
 			failed=$$((failed + 1)); grep -m 20 -vE '^(- |[0-9]+ passed)' $(RX_MM_TB_DIR)/$$test.log || true; \
 			echo "FAIL $$test"; \
 		fi; \
 		[ -z "$${KT_FIRST_FAIL:-}" ] || [ $$failed -eq 0 ] || break; \
 	done; \
-	echo "$@: $$passed passed, $$failed failed"; \
-	test $$((passed + failed)) -gt 0 && test $$failed -eq 0
+	echo "$@: $$passed passed, $$failed failed, $$known known failures"; \
+	test $$((passed + failed + known)) -gt 0 && test $$failed -eq 0
 endef
 
 test-rx_mm: $(RX_MM_TB_BIN)
