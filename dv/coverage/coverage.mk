@@ -1,26 +1,41 @@
-# Line and branch coverage of the RTL under the unit and top-level testbenches.
+# Line and branch coverage of the RTL under the unit and top-level testbenches, and the
+# cover points of the test plan.
 
-# The simulator of the test flow counts no line or branch coverage, so these builds call
-# Verilator itself. Each bench is built once, with the file lists and flags of its own
-# test build plus line coverage and a lighter C++ optimization.
+# The simulator of the test flow counts no coverage, so these builds call Verilator itself.
+# Each bench is built once, with the file lists and flags of its own test build plus
+# coverage, and its cover modules bound in.
 COV_DIR := dv/coverage
 COV_BUILD := $(BUILD)/cov
 COV_DAT := $(COV_BUILD)/dat
-COV_FLAGS := --coverage-line -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
+
+# The -O2 that the common flags pass to the compiler comes after OPT_FAST and OPT_SLOW on
+# its command line and would override both, so it is left out here. The code that runs
+# every cycle gets -O1, and the code that runs once, which registers every coverage point,
+# gets -O0. Functions are split and the files are not grouped, so they compile in parallel.
+COV_VERILATE_FLAGS := $(filter-out -CFLAGS "-O2",$(VERILATE_FLAGS))
+COV_FLAGS := $(COV_VERILATE_FLAGS) --coverage-line --coverage-user --output-split 5000 \
+	--output-split-cfuncs 1000 --output-groups 0 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
+
 # C++ harnesses own their context, so a bound final block writes their counts
 COV_HOOK := $(COV_DIR)/kt_cov_dump.sv $(CURDIR)/$(COV_DIR)/kt_cov_dump.cpp
 COV_TARGET ?= 90
-COV_SUITES := top rx_mm tx_mm fdb classifier
+COV_SUITES := top rx_mm tx_mm fdb classifier bm
 
-.PHONY: coverage coverage-report coverage-annotate $(addprefix coverage-,$(COV_SUITES)) \
-	coverage-bm
+# COVER MODULES
+COV_COVER_RX_MM := $(COV_DIR)/kt_cover_rx_mm.sv
+COV_COVER_TX_MM := $(COV_DIR)/kt_cover_tx_mm.sv
+COV_COVER_BM := $(COV_DIR)/kt_cover_bm.sv
+COV_COVER_TOP := $(COV_COVER_RX_MM) $(COV_COVER_TX_MM) $(COV_COVER_BM) \
+	$(COV_DIR)/kt_cover_port_ctl.sv $(COV_DIR)/kt_cover_switch.sv
+
+.PHONY: coverage coverage-report coverage-annotate $(addprefix coverage-,$(COV_SUITES))
 
 COV_REPORT = python3 $(COV_DIR)/kt_cov_report.py --build $(COV_BUILD) \
 	--exclude $(COV_DIR)/exclusions.txt --target $(COV_TARGET) --out $(COV_BUILD)/report.rst \
 	$(wildcard $(COV_DAT)/*.dat)
 
 coverage: $(addprefix coverage-,$(COV_SUITES))
-	$(COV_REPORT)
+	@$(COV_REPORT) && echo "RESULT PASS coverage" || { echo "RESULT FAIL coverage"; exit 1; }
 
 coverage-report:
 	$(COV_REPORT)
@@ -47,16 +62,18 @@ define cov_keep
 endef
 
 # TOP-LEVEL HARNESS
-# The default size only
+# The default size, where every CI test of the harness runs
 COV_TOP_DIR := $(COV_BUILD)/top
 COV_TOP_BIN := $(COV_TOP_DIR)/p6_c16384/kt_tb
 
 $(COV_TOP_BIN): $(TOP_RTL) $(TOP_TB_SOURCES) $(TOP_MODEL_SOURCES) $(TOP_HEADERS) \
-		rtl/kt_switch.f rtl/kt_switch_chk.f $(COV_DIR)/kt_cov_dump.sv $(COV_DIR)/kt_cov_dump.cpp
+		rtl/kt_switch.f rtl/kt_switch_chk.f $(COV_DIR)/kt_cov_dump.sv $(COV_DIR)/kt_cov_dump.cpp \
+		$(COV_COVER_TOP)
 	@mkdir -p $(COV_TOP_DIR)/p6_c16384
-	$(VERILATOR) $(VERILATE_FLAGS) $(COV_FLAGS) --cc --exe --build --top-module kt_switch \
+	$(VERILATOR) $(COV_FLAGS) --cc --exe --build --top-module kt_switch \
 		-GNUM_PORTS=6 -GNUM_CELLS=16384 -Mdir $(COV_TOP_DIR)/p6_c16384/obj -o ../kt_tb \
-		-f rtl/kt_switch.f -f rtl/kt_switch_chk.f +define+KT_COV_TOP=kt_switch $(COV_HOOK) \
+		-f rtl/kt_switch.f -f rtl/kt_switch_chk.f $(COV_COVER_TOP) +define+KT_COV_TOP=kt_switch \
+		$(COV_HOOK) \
 		$(addprefix $(CURDIR)/,$(TOP_TB_SOURCES) $(TOP_MODEL_SOURCES)) \
 		-CFLAGS "-std=c++17 $(TOP_INCLUDES) -DKT_NUM_PORTS=6 -DKT_NUM_CELLS=16384" \
 		-LDFLAGS -lz > $(COV_TOP_DIR)/p6_c16384/build.log 2>&1 || \
@@ -86,7 +103,7 @@ define cov_cc_build
 $(COV_BUILD)/$(1)/V$(2): $(filter %.sv %.f %.cpp,$(3)) $(COV_DIR)/kt_cov_dump.sv \
 		$(COV_DIR)/kt_cov_dump.cpp $(wildcard dv/model/*/*.h)
 	@mkdir -p $(COV_BUILD)/$(1)
-	$(VERILATOR) $(VERILATE_FLAGS) $(COV_FLAGS) --cc --exe --build -Mdir $(COV_BUILD)/$(1) \
+	$(VERILATOR) $(COV_FLAGS) --cc --exe --build -Mdir $(COV_BUILD)/$(1) \
 		--top-module $(2) +define+KT_COV_TOP=$(2) $(3) $(COV_HOOK) -CFLAGS "$(4)" $(5) \
 		> $(COV_BUILD)/$(1)/build.log 2>&1 || \
 		{ grep -m 30 -E 'Error|error' $(COV_BUILD)/$(1)/build.log; echo "FAIL: cov_$(1)_build"; exit 1; }
@@ -113,12 +130,12 @@ coverage-$(1): $(2)
 endef
 
 $(eval $(call cov_cc_build,rx_mm,kt_rx_mm_tb_top,-f rtl/rx_mm/kt_rx_mm.f $(RX_MM_TB_CHK) \
-	dv/tb/rx_mm/kt_rx_mm_tb_top.sv $(abspath $(RX_MM_TB_CPP)),\
+	$(COV_COVER_RX_MM) dv/tb/rx_mm/kt_rx_mm_tb_top.sv $(abspath $(RX_MM_TB_CPP)),\
 	-std=c++17 -I$(abspath dv/model/common) -I$(abspath dv/model/mm),-LDFLAGS -lz))
 $(eval $(call cov_cc_suite,rx_mm,$(COV_BUILD)/rx_mm/Vkt_rx_mm_tb_top))
 
 $(eval $(call cov_cc_build,tx_mm,kt_tx_mm_tb_top,-f rtl/tx_mm/kt_tx_mm.f $(TX_MM_TB_CHK) \
-	dv/tb/tx_mm/kt_tx_mm_tb_top.sv $(abspath $(TX_MM_TB_CPP)),\
+	$(COV_COVER_TX_MM) dv/tb/tx_mm/kt_tx_mm_tb_top.sv $(abspath $(TX_MM_TB_CPP)),\
 	-std=c++17 -I$(abspath dv/model/common) -I$(abspath dv/model/mm),-LDFLAGS -lz))
 $(eval $(call cov_cc_suite,tx_mm,$(COV_BUILD)/tx_mm/Vkt_tx_mm_tb_top))
 
@@ -133,7 +150,7 @@ $(eval $(call cov_cc_suite,fdb,$(COV_BUILD)/fdb/Vkt_fdb_tb_top))
 COV_CLS_DIR := $(COV_BUILD)/classifier
 $(COV_CLS_DIR)/Vkt_classifier_tb: $(CLS_TB_DEPS)
 	@mkdir -p $(COV_CLS_DIR)
-	$(VERILATOR) $(VERILATE_FLAGS) $(COV_FLAGS) --binary --top-module kt_classifier_tb \
+	$(VERILATOR) $(COV_FLAGS) --binary --top-module kt_classifier_tb \
 		-GNUM_PORTS=6 -Mdir $(COV_CLS_DIR) -Idv/tb/classifier $(CLS_TB_RTL) $(CLS_TB_CHK) \
 		$(CLS_TB_SOURCES) > $(COV_CLS_DIR)/build.log 2>&1 || \
 		{ grep -m 30 -E 'Error|error' $(COV_CLS_DIR)/build.log; echo "FAIL: cov_classifier_build"; exit 1; }
@@ -150,15 +167,14 @@ $(foreach test,$(CLS_TB_TESTS),$(eval $(call cov_cls_run,$(test))))
 
 coverage-classifier: $(addprefix $(COV_CLS_DIR)/run/,$(addsuffix .status,$(CLS_TB_TESTS)))
 
-# Buffer manager bench, outside the default set: one configuration takes about as long to
-# build as all the other benches together. The top-level harness covers the same RTL.
+# Buffer manager bench at 4,096 cells, so the buffer manager is measured at two sizes
 COV_BM_DIR := $(COV_BUILD)/bm/p6_c4096
-$(COV_BM_DIR)/Vkt_bm_tb_top: $(BM_TB_SOURCES) $(BM_TB_INCLUDES) rtl/bm/kt_bm.f \
+$(COV_BM_DIR)/Vkt_bm_tb_top: $(BM_TB_SOURCES) $(BM_TB_INCLUDES) rtl/bm/kt_bm.f $(COV_COVER_BM) \
 		rtl/sched/kt_egress_sched.f $(wildcard rtl/bm/*.sv rtl/sched/*.sv rtl/common/*.sv)
 	@mkdir -p $(COV_BM_DIR)
-	$(VERILATOR) $(VERILATE_FLAGS) $(COV_FLAGS) --binary --top-module kt_bm_tb_top -I$(BM_TB_DIR) \
+	$(VERILATOR) $(COV_FLAGS) --binary --top-module kt_bm_tb_top -I$(BM_TB_DIR) \
 		-GNUM_PORTS=6 -GNUM_CELLS=4096 -Mdir $(COV_BM_DIR) $(BM_TB_RTL) $(BM_TB_CHK) \
-		$(BM_TB_SOURCES) > $(COV_BM_DIR)/build.log 2>&1 || \
+		$(COV_COVER_BM) $(BM_TB_SOURCES) > $(COV_BM_DIR)/build.log 2>&1 || \
 		{ tail -n 30 $(COV_BM_DIR)/build.log; echo "FAIL: cov_bm_build"; exit 1; }
 
 define cov_bm_run

@@ -23,6 +23,9 @@ UNITS = [
     ("common", "common"),
 ]
 
+# Cover points of the test plan: the named cover properties of the bound cover modules
+COVER_PAGE = "v_user/kt_cover_"
+
 # Besides its own branch points (if and else, both sides of ?:), Verilator gives every arm
 # of an if chain and every case item a line point. Those arms are decision outcomes too.
 ARM_COMMENTS = {"elsif", "case"}
@@ -110,6 +113,17 @@ def excluded(entries, file, line, comment):
     return False
 
 
+def source_line(file, line):
+    try:
+        with open(file, encoding="utf-8", errors="replace") as handle:
+            for number, text in enumerate(handle, 1):
+                if number == line:
+                    return text.strip()
+    except OSError:
+        pass
+    return "(source not found)"
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -149,9 +163,14 @@ def main():
     branches = collections.defaultdict(int)
     lines = collections.defaultdict(int)
     dropped = []
+    covers = {}
     exclusions = read_exclusions(args.exclude)
     for fields, count in read_points(merged):
         page = fields.get("page", "")
+        if page.startswith(COVER_PAGE):
+            key = (page[len("v_user/"):], int(fields.get("l", "0")), fields.get("o", ""))
+            covers[key] = covers.get(key, 0) + count
+            continue
         if not (page.startswith("v_line/") or page.startswith("v_branch/")):
             continue
         file = relative(fields.get("f", ""))
@@ -179,9 +198,13 @@ def main():
         table[unit][2] += count > 0
         table[unit][3] += 1
 
+    table["design"] = [sum(table[unit][column] for _, unit in UNITS) for column in range(4)]
+    for _, unit in UNITS:
+        benches["design"] |= benches[unit]
+
     rows = []
     short = False
-    for _, unit in UNITS:
+    for unit in [unit for _, unit in UNITS] + ["design"]:
         line_hit, line_total, branch_hit, branch_total = table[unit]
         if line_total == 0:
             rows.append((unit, "not measured", "", "not measured", "", "FAIL", ""))
@@ -190,20 +213,44 @@ def main():
         line_pct = percent(line_hit, line_total)
         branch_pct = percent(branch_hit, branch_total)
         verdict = "PASS" if min(line_pct, branch_pct) >= args.target else "FAIL"
+        # The whole design passes only with every unit measured
+        if unit == "design" and any(table[name][1] == 0 for _, name in UNITS):
+            verdict = "FAIL"
         short |= verdict == "FAIL"
         rows.append((unit, f"{line_hit}/{line_total}", f"{line_pct:.1f}",
                      f"{branch_hit}/{branch_total}", f"{branch_pct:.1f}", verdict,
                      ", ".join(sorted(benches[unit]))))
+    rows.insert(len(rows) - 1, None)
 
     header = ("Unit", "Lines", "Line %", "Branches", "Branch %", f"Target {args.target:g} %",
               "Benches")
-    widths = [max(len(str(row[column])) for row in rows + [header]) for column in range(7)]
+    widths = [max(len(str(row[column])) for row in rows + [header] if row) for column in range(7)]
     rule = "  ".join("=" * width for width in widths)
 
     def format_row(row):
         return "  ".join(str(cell).ljust(width) for cell, width in zip(row, widths)).rstrip()
 
-    text = [rule, format_row(header), rule] + [format_row(row) for row in rows] + [rule]
+    text = [rule, format_row(header), rule]
+    text += [rule if row is None else format_row(row) for row in rows] + [rule]
+
+    # COVER POINTS
+    missed = [(module, name) for (module, _, name), count in sorted(covers.items()) if count == 0]
+    if covers:
+        cover_rows = [(module, name, str(count), "hit" if count else "MISSED")
+                      for (module, _, name), count in sorted(covers.items())]
+        cover_header = ("Module", "Cover point", "Count", "State")
+        cover_widths = [max(len(row[column]) for row in cover_rows + [cover_header])
+                        for column in range(4)]
+        cover_rule = "  ".join("=" * width for width in cover_widths)
+
+        def cover_row(row):
+            return "  ".join(cell.ljust(width) for cell, width in zip(row, cover_widths)).rstrip()
+
+        text += ["", cover_rule, cover_row(cover_header), cover_rule]
+        text += [cover_row(row) for row in cover_rows] + [cover_rule]
+    text.append("")
+    text.append(f"Cover points: {len(covers) - len(missed)} of {len(covers)} hit.")
+    text += [f"  missed: {module} {name}" for module, name in missed]
 
     # RUNS
     statuses = []
@@ -223,6 +270,9 @@ def main():
     text.append(f"Runs counted: {passed} passed. Runs set aside as failed: {len(failed)}.")
     text += [f"  failed: {name}" for name in failed]
     text.append(f"Points excluded: {len(dropped)}.")
+    # The source text of each excluded line, to check the entries after the RTL has moved
+    for file, line, comment, count in sorted(set(dropped)):
+        text.append(f"  {file}:{line} {comment} count {count}: {source_line(file, line)}")
     for entry in exclusions:
         if not entry["used"]:
             text.append(f"  stale exclusion, matches no point: {entry['where']}")
@@ -233,8 +283,11 @@ def main():
             handle.write(report)
 
     stale = any(not entry["used"] for entry in exclusions)
-    if short or failed or stale:
-        print("FAIL: coverage: below target, failed runs or stale exclusions")
+    if not covers:
+        print("FAIL: coverage: no cover point in the data")
+        return 1
+    if short or failed or stale or missed:
+        print("FAIL: coverage: below target, failed runs, stale exclusions or missed cover points")
         return 1
     print("PASS: coverage")
     return 0
