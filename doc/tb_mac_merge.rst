@@ -60,6 +60,14 @@ traffic averages 12.
 ``first_cut_octet()`` gives the octet time of the first legal cut of the fragment on the
 wire. An express frame with that ``ready_octet`` cuts the fragment at exactly its minimum.
 
+The transmitter above cuts at the first legal octet on the wire. The transmit MAC Merge
+issues the frame in 8-octet words aligned to the frame start and cuts at the first legal
+boundary at or after both the fragment minimum and the first octet it has not yet issued,
+so its cuts fall 4 octets apart at best. ``cut_legal()`` gives the two rules of a legal
+boundary, and ``word_cut_points()`` lists the boundaries such a transmitter can take, one
+for each word it may be issuing when the request comes. The transmit cut tests expect
+exactly that list.
+
 Receive
 ~~~~~~~
 
@@ -105,7 +113,12 @@ seen decides, with the status codes of ``kt_pkg``:
 - a check that is neither FCS nor MCRC discards it with ``RX_ASSEMBLY``.
 
 A receive reset ends a frame whose mPacket is in progress with ``RX_ABORT`` and discards
-a pMAC frame open between fragments with ``RX_ASSEMBLY``. The counters follow the events
+a pMAC frame open between fragments with ``RX_ASSEMBLY``. An mPacket in progress has had
+its start word decoded, so its SMD error or its fragment is counted. With
+``set_lane_shift()`` the receiver takes its input through the front end's alignment of a
+lane-4 start: a lane-0 start after a lane-4 start drops lanes 4 to 7 of the word before
+it, so a gap of under 5 octets there loses the /T/ and the mPacket ends as a code error at
+the next start. The counters follow the events
 of ``kt_pkg::rx_events_t``. Assembly errors count pMAC frames that end with
 ``RX_ASSEMBLY``, assembly OK counts good pMAC frames of more than one mPacket, and
 fragments counts every mPacket with a valid SMD-C, with or without an open frame.
@@ -228,6 +241,31 @@ Receive tests
    * - ``rx_disable_mid_frame``
      - ``rx_enable`` low for 200 receive cycles in the middle of an express frame, as
        for a receive reset
+   * - ``short_gap_after_lane0_start``, ``short_gap_after_lane4_start``
+     - pairs of mPackets, the first starting in lane 0 or 4, the second in lane 0 or 4
+       after a gap of 1 to 4 octets, express pairs and a fragment with its continuation.
+       The /T/ is lost exactly when a lane-0 start follows a lane-4 start.
+   * - ``smd_every_kind``
+     - SMD-E, SMD-S0 to SMD-S3, SMD-C0 to SMD-C3 with all four fragment counts each,
+       SMD-V and SMD-R, from five frames of 1,522 octets cut at every minimum
+   * - ``discard_reasons``
+     - hand-built: SMD-S while open, an unknown fragment count code, a wrong frame and a
+       wrong fragment count, SMD-C with no frame open, /E/ in a continuation, an MCRC
+       under 64 octets, a bad check on a start and on a continuation, a reassembly over
+       1,518 octets, a runt, a continuation ended by a start, and three SMD errors
+       between fragments that leave the reassembly open; express oversize, /E/, idle,
+       a start before /T/, runt, bad FCS and an MCRC
+   * - ``stop_mid_fragment``, ``stop_between_fragments``
+     - ``rx_enable`` low for 300 receive cycles in the middle of a continuation (the
+       frame ends ``RX_ABORT`` once) or while the reassembly is open between fragments
+       (``RX_ASSEMBLY``, and the continuation after it is an SMD error)
+   * - ``fault_drop_final_and_next_start_*``
+     - the final fragment lost with the next SMD-S, for the second pMAC frame, and with a
+       next frame that is whole in one mPacket
+
+In the hand-built tests (``short_gap_*``, ``discard_reasons``, ``stop_*``) each frame's
+status is also written down from the receive specification, and the unit and the model
+must both give it.
 
 In the reset tests a frame starts in the first receive word after the reset ends. Frames
 around the reset may be lost, but a good frame must be a sent one, and every frame sent
@@ -294,6 +332,50 @@ Transmit tests
      - verify and response requests, idle and under traffic, each sent once and well
        formed. Three verify and two response requests while a frame is on the wire give
        one response and then one verify.
+   * - ``cut_position_lane0_afs0`` to ``cut_position_lane4_afs3``
+     - a pMAC frame of 1,000 octets with its /S/ in lane 0 or 4, and an express frame
+       offered at one core cycle in each run, for every cycle from the offer to past the
+       end of the frame. Then the same for a continuation that starts after the minimum
+       fragment, 4 octets into a word. Checked below.
+   * - ``cut_123_130_lane0``, ``cut_123_130_lane4``
+     - the same sweep for frames of 123 to 130 octets and addFragSize 0 to 3
+   * - ``exact_minimum_request_lane0``, ``_lane4``
+     - the request in the last cycle that still cuts at the minimum, for the first
+       fragment and a continuation, addFragSize 0 to 3. One cycle later the cut is at
+       the next legal boundary, 4 or 8 octets on.
+   * - ``hold_cut_lane0``, ``hold_cut_lane4``
+     - the cut sweep with HOLD rising in place of the express frame, addFragSize 0 and
+       3. The continuation starts only after HOLD falls, and one HOLD event comes in the
+       cycle after HOLD rises.
+   * - ``hold_register_stage``
+     - a single-cell pMAC frame and HOLD rising 6 cycles before to 6 cycles after its
+       cell, on an idle port. The frame must start when HOLD rises in the cell's cycle or
+       later, because its pick comes in the next cycle, and wait for HOLD to fall
+       otherwise. The pMAC and express frames are checked to reach the pins in the same
+       word at 12 offer phases, so the latency table's pick cycle applies. Then HOLD
+       rising at every cycle around the pick of a continuation, whose pick is two cycles
+       before its fragment event: never picked two or more cycles after HOLD rose.
+   * - ``hold_final_fragment_sweep``
+     - HOLD rising at every cycle while a final fragment of 120 octets is issued and
+       sent. It is never cut, and the pMAC frame queued behind it is held for early
+       rises and sent for late ones, changing once along the sweep.
+   * - ``underrun_express_400``, ``_404``, ``underrun_pmac_600``
+     - the third cell of a frame held back 300 core cycles. One word with /E/ in lane 0,
+       /T/ in lane 1 and idle after, one underrun event within 10 core cycles of that
+       word, the starved frame received with a code error, and the frames after it whole,
+       starting in lane 4 and in lane 0. The core reads the starved frame completely, so
+       it gives its done pulse, credits and ``frame_end``. The checker's assertion of no
+       underrun fires here as specified, so assertions are off from the offer until the
+       event.
+
+The cut sweeps run one bench per request cycle and check the sequence of outcomes:
+requests before the fragment starts leave it whole, then every cut is one of
+``word_cut_points()`` for the fragment, each next cycle cuts at the same boundary or the
+next one, every one of them is reached, the first is the minimum, and the last requests
+leave the frame uncut. Every cut is a multiple of 4 octets from the frame start and its
+MCRC starts in lane 0 or 4. A cut past the minimum falls at most 128 octets after the
+octet on the pins when the request was made (the transmit FIFO, pipeline, packer, output
+register and the word being issued). The largest seen is 108 (``make test-tx_mm``).
 
 The transmit rules are checked on every word:
 
@@ -317,6 +399,15 @@ bit flipped is an SMD error.
 
 Cover points
 ~~~~~~~~~~~~
+
+- Every legal cut boundary for the word being issued, both /S/ lanes, addFragSize 0 to 3,
+  on a first fragment and on a continuation (``cut_position_*``).
+- A request on the octet of the minimum, and one cycle after it (``exact_minimum_request_*``).
+- A transmit underrun, followed by a start in lane 0 and in lane 4 (``underrun_*``).
+- HOLD rising in every cycle of a cuttable frame and of a final fragment, and in the cycle
+  after the pick of a continuation (``hold_*``).
+- Gaps of 1 to 4 octets before lane-0 and lane-4 starts, after both (``short_gap_*``).
+- Every frame and fragment count pair of SMD-C (``smd_every_kind``).
 
 - A fragment cut at exactly its minimum for every addFragSize, seen on the transmit
   pins (``exact_minimum_*`` fails without one).
@@ -343,7 +434,8 @@ Running
      - the model in loopback, with faults and a repeater, no RTL
      - yes
    * - ``test-rx_mm``, ``test-tx_mm``
-     - every test above, one process each, about 20 s each after a build of 10 s
+     - every test above, one process each, after a build of 10 s. The transmit tests
+       take about 15 s of processor time and the receive tests about 3 s.
      - yes
    * - ``test-rx_mm-sweep``
      - the receive tests, 100 more seeds of ``random_faults`` and four more of
@@ -354,7 +446,15 @@ Running
        ``sizes_pmac`` tests
      - no
 
+A test that fails on the current design and is listed in ``TX_MM_KNOWN_FAIL`` or
+``RX_MM_KNOWN_FAIL`` of its bench's ``test.mk`` still runs. Its failure prints
+``RESULT KNOWN-FAIL test-tx_mm-<test>`` (or ``test-rx_mm-``) and does not fail the target.
+
 Known failures
 --------------
 
-None at present.
+- ``hold_register_stage`` (transmit): a single-cell pMAC frame whose cell arrives in the
+  cycle HOLD rises is held until HOLD falls, although the latency table puts its pick in
+  the next cycle, where HOLD's register stage still lets a pick through. HOLD rising one
+  cycle later lets it go, so new frames are blocked one cycle sooner than the
+  specification gives. Continuations follow the specification.
