@@ -1443,7 +1443,7 @@ void test_discard_reasons() {
     ++smd_errors;
     good_pmac();
   }
-  // /E/ in a continuation
+  // /E/ in a continuation, and another control character in a start
   {
     PmacFrame open = pmac(200);
     open.fragment(60);
@@ -1453,6 +1453,18 @@ void test_discard_reasons() {
     for (size_t index = 60; index < 100; ++index) raw.put(open.frame.octets[index], false);
     raw.put(XGMII_ERROR, true);
     for (size_t index = 101; index < open.frame.octets.size(); ++index) raw.put(open.frame.octets[index], false);
+    raw.put(XGMII_TERM, true);
+    expected.push_back({false, RxStatus::Code, {}});
+    good_pmac();
+  }
+  {
+    Frame frame = frames.frame(200);
+    raw.align();
+    raw.put(XGMII_START, true);
+    for (uint8_t value : start_header(SMD_S[counter++ & 3u])) raw.put(value, false);
+    for (size_t index = 0; index < 90; ++index) raw.put(frame.octets[index], false);
+    raw.put(XGMII_SEQ, true);
+    for (size_t index = 91; index < frame.octets.size(); ++index) raw.put(frame.octets[index], false);
     raw.put(XGMII_TERM, true);
     expected.push_back({false, RxStatus::Code, {}});
     good_pmac();

@@ -234,6 +234,8 @@ class Bench {
   // Time of the transmit edge that launched the word holding the last /S/ seen.
   uint64_t start_word_ps() const { return start_word_ps_; }
   uint64_t xgmii_words() const { return words_.size(); }
+  // core cycle count when each /E/ /T/ word of an underrun was sampled on the pins
+  const std::vector<uint64_t>& error_tail_cycles() const { return error_tail_cycles_; }
   MmReceiver& receiver() { return rx_; }
   const std::vector<XgmiiWord>& words() const { return words_; }
   std::vector<Offered>& offered() { return offered_; }
@@ -471,6 +473,9 @@ class Bench {
       if (word.is_ctrl(lane) && word.octet(lane) == XGMII_START) start_word_ps_ = clocks_.now() - XGMII_PERIOD_PS;
     }
     idle_words_ = word.is_idle() ? idle_words_ + 1 : 0;
+    if (word.ctrl == 0xFF && (word.data & 0xFFFF) == (XGMII_ERROR | (XGMII_TERM << 8))) {
+      error_tail_cycles_.push_back(core_cycles_);
+    }
     if (!top_->xgmii_tx_rst_n && xgmii_reset_left_) --xgmii_reset_left_;
 
     top_->xgmii_tx_clk = 1;
@@ -491,6 +496,7 @@ class Bench {
   std::vector<Offered> offered_;
   MmReceiver rx_;
   std::vector<XgmiiWord> words_;
+  std::vector<uint64_t> error_tail_cycles_;
   uint64_t idle_words_ = 0;
   uint64_t core_cycles_ = 0;
   uint64_t core_edge_ps_ = 0;
@@ -1424,6 +1430,78 @@ void test_hold_cut(unsigned start_lane) {
   finish_test(name, failures, "cut positions under HOLD checked");
 }
 
+// HOLD rising at every cycle while the final fragment of a frame of 180 octets (cut at 60,
+// 120 left) is issued and sent: that fragment is never cut and finishes, and the pMAC frame
+// queued behind it waits for HOLD to fall once HOLD rose early enough. The outcome changes
+// once only along the sweep, from held to sent.
+void test_hold_final_fragment_sweep() {
+  std::string name = "hold_final_fragment_sweep";
+  int failures = 0;
+  auto fail = [&](const std::string& what) {
+    if (failures++ < 12) std::printf("  FAIL %s: %s\n", name.c_str(), what.c_str());
+  };
+  CutSetup setup;
+  setup.size = 180;
+  uint64_t request = 1;
+  for (; request < 400; ++request) {
+    if (run_cut(setup, request, name).kind == CutRun::Kind::Cut) break;
+  }
+  unsigned held = 0;
+  unsigned sent = 0;
+  bool switched = false;
+  long threshold = -1;
+  for (uint64_t rise = request; rise < request + 160; ++rise) {
+    Bench bench(name);
+    bench.set_preempt(true);
+    bench.run_core(20);
+    bench.offer(tagged_frame(68, true, 1), true);
+    bench.offer(tagged_frame(180, false, 2), false);
+    bench.offer(tagged_frame(300, false, 3), false);
+    uint64_t base = bench.core_cycles();
+    uint64_t release_word = UINT64_MAX;
+    bench.on_core_cycle([&] {
+      uint64_t cycle = bench.core_cycles() - base;
+      if (cycle == request) bench.offer(tagged_frame(64, true, 4), true);
+      if (cycle == rise) bench.set_hold(true);
+      if (cycle == rise + HOLD_CYCLES) {
+        bench.set_hold(false);
+        release_word = bench.xgmii_words();
+      }
+    });
+    bench.run_core(rise + HOLD_CYCLES + 10);
+    bench.on_core_cycle(nullptr);
+    bench.drain();
+    bench.check_traffic();
+    std::string where = "HOLD at cycle " + std::to_string(rise);
+    if (bench.report(false)) fail(where + ": traffic check failed");
+    const std::vector<MpacketRecord>& records = bench.receiver().mpackets();
+    long final_fragment = find_mpacket(bench.receiver(), SmdKind::C);
+    if (final_fragment < 0 || !records[static_cast<size_t>(final_fragment)].ends_fcs) {
+      fail(where + ": final fragment cut or missing");
+      continue;
+    }
+    long start = find_mpacket(bench.receiver(), SmdKind::S, static_cast<size_t>(final_fragment) + 1);
+    if (start < 0) {
+      fail(where + ": queued pMAC frame not sent");
+      continue;
+    }
+    // HOLD rising after the final fragment's header is a rise on the last mPacket
+    if (records[static_cast<size_t>(final_fragment)].start_word >= release_word) continue;
+    bool under_hold = records[static_cast<size_t>(start)].start_word < release_word;
+    if (under_hold) {
+      ++sent;
+      if (threshold < 0) threshold = static_cast<long>(rise);
+      switched = true;
+    } else {
+      ++held;
+      if (switched) fail(where + ": queued frame held after a later HOLD had let it go");
+    }
+  }
+  std::printf("  queued frame held for %u rises and sent for %u, the first sent at cycle %ld\n", held, sent, threshold);
+  if (!held) fail("no rise of HOLD held the queued frame");
+  finish_test(name, failures, "final fragment never cut");
+}
+
 // HOLD has one register stage. A pMAC frame whose single cell arrives in cycle 0 is picked
 // in cycle 1 on an idle port, so it still starts when HOLD rises in cycle 0 and waits for
 // HOLD to fall when HOLD rises in cycle -1. A continuation resumes only if picked no later
@@ -1577,6 +1655,14 @@ void test_underrun(bool express, unsigned size) {
   bench.expect(tails == 1, "one /E/ /T/ idle word on the wire, seen " + std::to_string(tails));
   bench.expect(bench.events().underruns == 1, "one underrun event, seen " + std::to_string(bench.events().underruns));
   bench.expect(!bench.offered()[victim].matched, "starved frame not received good");
+  // the event comes about six core cycles after the front end sends the /E/ word, which
+  // the bench samples one transmit clock (2.3 core cycles) later
+  if (tails == 1 && bench.events().underruns == 1) {
+    int64_t delay = static_cast<int64_t>(bench.events().underrun_cycles[0]) -
+                    static_cast<int64_t>(bench.error_tail_cycles()[0]);
+    std::printf("  underrun event %lld core cycles after the /E/ word was sampled\n", static_cast<long long>(delay));
+    bench.expect(delay >= 0 && delay <= 10, "underrun event about six cycles after the front end saw it");
+  }
   bench.expect(bench.offered()[next].matched && bench.offered()[other].matched, "the next frames received whole");
   unsigned code = 0;
   for (const RxFrame& frame : bench.receiver().frames()) code += frame.status == RxStatus::Code;
@@ -1646,6 +1732,7 @@ std::vector<Test> tests(bool sweep) {
       {"hold_cut_lane0", [] { test_hold_cut(0); }},
       {"hold_cut_lane4", [] { test_hold_cut(4); }},
       {"hold_register_stage", test_hold_register_stage},
+      {"hold_final_fragment_sweep", test_hold_final_fragment_sweep},
       {"underrun_express_400", [] { test_underrun(true, 400); }},
       {"underrun_express_404", [] { test_underrun(true, 404); }},
       {"underrun_pmac_600", [] { test_underrun(false, 600); }},
