@@ -1,0 +1,73 @@
+# Times in ps, loads in fF, as in the ASAP7 libraries.
+
+# CLOCKS
+set core_period 2778
+set xgmii_period 6400
+
+create_clock -name core_clk -period $core_period [get_ports core_clk]
+create_clock -name xgmii_rx_clk -period $xgmii_period [get_ports xgmii_rx_clk]
+
+set_clock_uncertainty -setup 30 [all_clocks]
+set_clock_uncertainty -hold 10 [all_clocks]
+
+# PORT DELAYS
+# Ports that meet another unit on the core clock share the period equally with it:
+# 1,389 ps outside the unit for its partner's logic and the wire between them. A path
+# from a register of one unit to a register of the next then meets the core clock, but
+# a path that runs straight through a unit from input to output has no time left.
+set unit_max [expr {0.5 * $core_period}]
+set unit_min 40
+set core_inputs [get_ports -filter "direction == input" {express_out_* pmac_out_* mm_*}]
+set core_outputs [get_ports -filter "direction == output" {express_out_* pmac_out_* mm_*}]
+set_input_delay -max $unit_max -clock core_clk $core_inputs
+set_input_delay -min $unit_min -clock core_clk $core_inputs
+set_output_delay -max $unit_max -clock core_clk $core_outputs
+set_output_delay -min -$unit_min -clock core_clk $core_outputs
+
+# Ports of the switch keep the budgets of the top constraints.
+set_input_delay -max 830 -clock core_clk [get_ports core_rst_n]
+set_input_delay -min 40 -clock core_clk [get_ports core_rst_n]
+set xgmii_inputs [get_ports {xgmii_rxd* xgmii_rxc* xgmii_rx_rst_n}]
+set_input_delay -max 2000 -clock xgmii_rx_clk $xgmii_inputs
+set_input_delay -min 60 -clock xgmii_rx_clk $xgmii_inputs
+
+# DRIVE AND LOAD
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
+set_load 4 [all_outputs]
+
+# CLOCK CROSSINGS
+# The top puts the domains in asynchronous clock groups, which would also override the
+# maximum delay on the Gray pointers below. Here every path between the domains is cut
+# by a false path instead, except those that start at a Gray pointer register.
+proc crossing_starts {clock pointers} {
+  set starts {}
+  foreach cell [all_registers -clock $clock -cells] {
+    if {[string match *_gray_q* [get_full_name $cell]] == $pointers} {
+      lappend starts $cell
+    }
+  }
+  return $starts
+}
+
+proc cut_crossing {from to inputs} {
+  set_false_path -from [crossing_starts $from 0] -to [get_clocks $to]
+  set_false_path -from $inputs -to [get_clocks $to]
+}
+
+cut_crossing core_clk xgmii_rx_clk [get_ports -filter "direction == input" {core_rst_n express_out_* pmac_out_* mm_*}]
+cut_crossing xgmii_rx_clk core_clk $xgmii_inputs
+
+# Each bit of a Gray pointer must reach the first synchronizer flop within 2,000 ps, less
+# than the 2,778 ps core period, so that the far side never takes two bits of one step
+# in different cycles. Hold between the unrelated clocks means nothing, so it is cut.
+foreach {from to} {core_clk xgmii_rx_clk xgmii_rx_clk core_clk} {
+  set pointers [crossing_starts $from 1]
+  set_max_delay 2000 -ignore_clock_latency -from $pointers -to [get_clocks $to]
+  set_false_path -hold -from $pointers -to [get_clocks $to]
+}
+
+# EXCEPTIONS
+# The resets are untimed until the layout builds their trees, as in the top constraints.
+if {![info exists ::env(KT_TIME_RESETS)] || !$::env(KT_TIME_RESETS)} {
+  set_false_path -from [get_ports {core_rst_n xgmii_rx_rst_n}]
+}
