@@ -88,7 +88,7 @@ pnr-eq-%:
 	rm -rf $(PNR_DIR)/$*/eq
 	mkdir -p $(PNR_DIR)/$*/eq/in
 	TMPDIR=/tmp gatesyn ref --top $*_flat --threads $(PNR_THREADS) -D KT_ASAP7_MACROS \
-		$(addprefix -G,$(LAYOUT_PARAMS_$*)) $(addprefix --blackbox ,$(PNR_MACROS)) \
+		$(addprefix --blackbox ,$(PNR_MACROS)) \
 		--findings $(PNR_DIR)/$*/eq/in/findings.txt \
 		-o $(PNR_DIR)/$*/eq/in/ref.v -f $(PNR_DIR)/$*/src/files.f > $(PNR_DIR)/$*/eq/ref.log 2>&1
 	cp $(call pnr_flow_results,$*)/6_final.v $(PNR_DIR)/$*/eq/in/routed.v
