@@ -1,5 +1,4 @@
-// Unit testbench of the host: AXI4-Lite accesses against register bus responders that can
-// answer after the time-out.
+// Host testbench: AXI4-Lite accesses against register bus responders that can answer late.
 `timescale 1ns / 1ps
 
 module kt_host_tb #(
@@ -12,10 +11,18 @@ module kt_host_tb #(
   localparam int unsigned LATE_DELAY = 1300;  // answers well after the time-out
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
-  localparam logic [15:0] HOST_ID = 16'h0000;
-  localparam logic [15:0] HOST_LATE_ANSWERS = 16'h0014;
+  localparam int unsigned HOST_ID = 'h0000;
+  localparam int unsigned HOST_LATE_ANSWERS = 'h0014;
   localparam logic [31:0] ID_VALUE = 32'h4B54_5357;
   localparam int unsigned WATCHDOG = 200_000;
+
+  // Windows
+  localparam int unsigned WINDOW_HOST = int'(kt_pkg::UNIT_HOST);
+  localparam int unsigned WINDOW_PORT0 = int'(kt_pkg::UNIT_PORT0);
+  localparam int unsigned WINDOW_CLASSIFIER = int'(kt_pkg::UNIT_CLASSIFIER);
+  localparam int unsigned WINDOW_FDB = int'(kt_pkg::UNIT_FDB);
+  localparam int unsigned WINDOW_BM = int'(kt_pkg::UNIT_BM);
+  localparam int unsigned WINDOW_SCHED = int'(kt_pkg::UNIT_SCHED);
 
   // CLOCK AND RESET
   logic   core_clk = 1'b0;
@@ -124,7 +131,7 @@ module kt_host_tb #(
   // RESPONDERS
   for (genvar port = 0; port < NUM_PORTS; port++) begin : gen_port
     kt_host_tb_responder #(
-        .WINDOW(int'(UNIT_PORT0) + port)
+        .WINDOW(WINDOW_PORT0 + port)
     ) u_responder (
         .core_clk  (core_clk),
         .core_rst_n(core_rst_n),
@@ -134,7 +141,7 @@ module kt_host_tb #(
   end
 
   kt_host_tb_responder #(
-      .WINDOW(int'(UNIT_CLASSIFIER))
+      .WINDOW(WINDOW_CLASSIFIER)
   ) u_classifier (
       .core_clk  (core_clk),
       .core_rst_n(core_rst_n),
@@ -143,7 +150,7 @@ module kt_host_tb #(
   );
 
   kt_host_tb_responder #(
-      .WINDOW(int'(UNIT_FDB))
+      .WINDOW(WINDOW_FDB)
   ) u_fdb (
       .core_clk  (core_clk),
       .core_rst_n(core_rst_n),
@@ -152,7 +159,7 @@ module kt_host_tb #(
   );
 
   kt_host_tb_responder #(
-      .WINDOW(int'(UNIT_BM))
+      .WINDOW(WINDOW_BM)
   ) u_bm (
       .core_clk  (core_clk),
       .core_rst_n(core_rst_n),
@@ -161,7 +168,7 @@ module kt_host_tb #(
   );
 
   kt_host_tb_responder #(
-      .WINDOW(int'(UNIT_SCHED))
+      .WINDOW(WINDOW_SCHED)
   ) u_sched (
       .core_clk  (core_clk),
       .core_rst_n(core_rst_n),
@@ -266,7 +273,7 @@ module kt_host_tb #(
   task automatic check_late_count(int unsigned wanted);
     logic [31:0] data;
     logic [ 1:0] resp;
-    axil_read(address(UNIT_HOST, HOST_LATE_ANSWERS), data, resp);
+    axil_read(address(WINDOW_HOST, HOST_LATE_ANSWERS), data, resp);
     expect_value("LATE_ANSWERS response", 32'(resp), 32'(RESP_OKAY));
     expect_value("LATE_ANSWERS", data, wanted);
   endtask
@@ -284,11 +291,11 @@ module kt_host_tb #(
   // TESTS
   function automatic int unsigned present_window(int unsigned index);
     int unsigned windows[$];
-    for (int port = 0; port < NUM_PORTS; port++) windows.push_back(int'(UNIT_PORT0) + port);
-    windows.push_back(UNIT_CLASSIFIER);
-    windows.push_back(UNIT_FDB);
-    windows.push_back(UNIT_BM);
-    windows.push_back(UNIT_SCHED);
+    for (int port = 0; port < NUM_PORTS; port++) windows.push_back(WINDOW_PORT0 + port);
+    windows.push_back(WINDOW_CLASSIFIER);
+    windows.push_back(WINDOW_FDB);
+    windows.push_back(WINDOW_BM);
+    windows.push_back(WINDOW_SCHED);
     return windows[index%windows.size()];
   endfunction
 
@@ -315,11 +322,11 @@ module kt_host_tb #(
       expect_value("undecoded offset data", data, 32'd0);
     end
 
-    axil_read(address(UNIT_HOST, HOST_ID), data, resp);
+    axil_read(address(WINDOW_HOST, HOST_ID), data, resp);
     expect_value("host ID", data, ID_VALUE);
-    axil_read(address(int'(UNIT_PORT0) + NUM_PORTS, 0), data, resp);
+    axil_read(address(WINDOW_PORT0 + NUM_PORTS, 0), data, resp);
     expect_value("absent port window", 32'(resp), 32'(RESP_SLVERR));
-    axil_write(address(UNIT_SCHED + 1, 0), 32'd1, 4'b1111, resp);
+    axil_write(address(WINDOW_SCHED + 1, 0), 32'd1, 4'b1111, resp);
     expect_value("spare window", 32'(resp), 32'(RESP_SLVERR));
     check_late_count(0);
   endtask
@@ -332,42 +339,42 @@ module kt_host_tb #(
     longint        due;
 
     // Next access on the same window waits past the late answer.
-    read_timeout(UNIT_FDB, 7, "fdb read timed out");
-    window_delay[UNIT_FDB] = 600;
-    read_check(UNIT_FDB, 8, "fdb read after a late answer");
-    window_delay[UNIT_FDB] = 0;
+    read_timeout(WINDOW_FDB, 7, "fdb read timed out");
+    window_delay[WINDOW_FDB] = 600;
+    read_check(WINDOW_FDB, 8, "fdb read after a late answer");
+    window_delay[WINDOW_FDB] = 0;
     checks++;
-    if (window_answers[UNIT_FDB] < 2) fail("fdb late answer never came");
+    if (window_answers[WINDOW_FDB] < 2) fail("fdb late answer never came");
 
     // Late write answered while the host is idle.
-    window_delay[UNIT_PORT0] = LATE_DELAY;
-    axil_write(address(UNIT_PORT0, 4 * 2), 32'h1234_5678, 4'b1111, resp);
-    window_delay[UNIT_PORT0] = 0;
+    window_delay[WINDOW_PORT0] = LATE_DELAY;
+    axil_write(address(WINDOW_PORT0, 4 * 2), 32'h1234_5678, 4'b1111, resp);
+    window_delay[WINDOW_PORT0] = 0;
     timeouts++;
     expect_value("port write timed out", 32'(resp), 32'(RESP_SLVERR));
     wait_answers();
-    read_check(UNIT_PORT0, 2, "port read after a late write");
+    read_check(WINDOW_PORT0, 2, "port read after a late write");
 
     // Late answer during an access to another window.
-    read_timeout(UNIT_BM, 4, "bm read timed out");
-    window_delay[UNIT_CLASSIFIER] = 600;
-    read_check(UNIT_CLASSIFIER, 4, "classifier read during a late bm answer");
-    window_delay[UNIT_CLASSIFIER] = 0;
+    read_timeout(WINDOW_BM, 4, "bm read timed out");
+    window_delay[WINDOW_CLASSIFIER] = 600;
+    read_check(WINDOW_CLASSIFIER, 4, "classifier read during a late bm answer");
+    window_delay[WINDOW_CLASSIFIER] = 0;
 
     // Late answer in the request cycle of the next access to its window. The read is
     // offered two cycles ahead, because the host takes it one cycle after it sees it.
-    read_timeout(UNIT_SCHED, 11, "sched read timed out");
-    due = window_next_due[UNIT_SCHED];
+    read_timeout(WINDOW_SCHED, 11, "sched read timed out");
+    due = window_next_due[WINDOW_SCHED];
     while (cycle != due - 2) @(posedge core_clk);
-    read_check(UNIT_SCHED, 12, "sched read in the cycle of a late answer");
+    read_check(WINDOW_SCHED, 12, "sched read in the cycle of a late answer");
     checks++;
     if (request_cycle_answers != 1) fail("late sched answer missed the request cycle");
 
     // Two time-outs in a row on one window, then a read after both answers.
-    read_timeout(UNIT_PORT0 + 1, 20, "port 1 first read timed out");
-    read_timeout(UNIT_PORT0 + 1, 21, "port 1 second read timed out");
+    read_timeout(WINDOW_PORT0 + 1, 20, "port 1 first read timed out");
+    read_timeout(WINDOW_PORT0 + 1, 21, "port 1 second read timed out");
     wait_answers();
-    read_check(UNIT_PORT0 + 1, 22, "port 1 read after two late answers");
+    read_check(WINDOW_PORT0 + 1, 22, "port 1 read after two late answers");
 
     wait_answers();
     check_late_count(timeouts);
@@ -380,29 +387,29 @@ module kt_host_tb #(
     logic [ 1:0] resp;
     logic [ 1:0] write_resp;
 
-    read_check(UNIT_FDB, 1, "fdb read before reset");
-    read_timeout(UNIT_FDB, 2, "fdb read timed out before reset");
+    read_check(WINDOW_FDB, 1, "fdb read before reset");
+    read_timeout(WINDOW_FDB, 2, "fdb read timed out before reset");
     reset_core();
     checks++;
-    if (window_pending[UNIT_FDB] != 0) fail("responder kept a request through reset");
+    if (window_pending[WINDOW_FDB] != 0) fail("responder kept a request through reset");
 
     core_rst_n <= 1'b1;
     fork
-      axil_write(address(UNIT_FDB, 4 * 6), 32'hC0DE_0006, 4'b1111, write_resp);
-      axil_read(address(UNIT_FDB, 4 * 6), data, resp);
+      axil_write(address(WINDOW_FDB, 4 * 6), 32'hC0DE_0006, 4'b1111, write_resp);
+      axil_read(address(WINDOW_FDB, 4 * 6), data, resp);
     join
     expect_value("write in the first cycle after reset", 32'(write_resp), 32'(RESP_OKAY));
     expect_value("read in the first cycle after reset", 32'(resp), 32'(RESP_OKAY));
     expect_value("read after the write of the first cycle", data, 32'hC0DE_0006);
-    expect_value("written word after reset", window_mem[UNIT_FDB][6], 32'hC0DE_0006);
+    expect_value("written word after reset", window_mem[WINDOW_FDB][6], 32'hC0DE_0006);
     check_late_count(0);
 
     // A read alone in the first cycle, then a late answer counted after the reset.
     reset_core();
     core_rst_n <= 1'b1;
-    read_check(UNIT_BM, 3, "bm read in the first cycle after reset");
-    read_timeout(UNIT_BM, 4, "bm read timed out after reset");
-    read_check(UNIT_BM, 5, "bm read after the time-out");
+    read_check(WINDOW_BM, 3, "bm read in the first cycle after reset");
+    read_timeout(WINDOW_BM, 4, "bm read timed out after reset");
+    read_check(WINDOW_BM, 5, "bm read after the time-out");
     wait_answers();
     check_late_count(1);
   endtask
