@@ -243,8 +243,8 @@ Receive tests
        for a receive reset
    * - ``short_gap_after_lane0_start``, ``short_gap_after_lane4_start``
      - pairs of mPackets, the first starting in lane 0 or 4, the second in lane 0 or 4
-       after a gap of 1 to 4 octets, express pairs and a fragment with its continuation.
-       The /T/ is lost exactly when a lane-0 start follows a lane-4 start.
+       after a gap of 1 to 5 octets, express pairs and a fragment with its continuation.
+       The /T/ is lost exactly when a lane-0 start follows a lane-4 start within 4 octets.
    * - ``smd_every_kind``
      - SMD-E, SMD-S0 to SMD-S3, SMD-C0 to SMD-C3 with all four fragment counts each,
        SMD-V and SMD-R, from five frames of 1,522 octets cut at every minimum
@@ -406,7 +406,7 @@ Cover points
 - A transmit underrun, followed by a start in lane 0 and in lane 4 (``underrun_*``).
 - HOLD rising in every cycle of a cuttable frame and of a final fragment, and in the cycle
   after the pick of a continuation (``hold_*``).
-- Gaps of 1 to 4 octets before lane-0 and lane-4 starts, after both (``short_gap_*``).
+- Gaps of 1 to 5 octets before lane-0 and lane-4 starts, after both (``short_gap_*``).
 - Every frame and fragment count pair of SMD-C (``smd_every_kind``).
 
 - A fragment cut at exactly its minimum for every addFragSize, seen on the transmit

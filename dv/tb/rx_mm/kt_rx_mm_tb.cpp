@@ -1245,10 +1245,11 @@ std::vector<uint8_t> slice(const std::vector<uint8_t>& octets, size_t from, size
 
 // SHORT GAPS AND LANE 4
 
-// An mPacket that starts in lane 0 or 4, ended by /T/ and followed after a gap of 1 to 4
+// An mPacket that starts in lane 0 or 4, ended by /T/ and followed after a gap of 1 to 5
 // octets (/T/ included) by an mPacket that starts in lane 0 or 4. After a lane-4 start the
-// front end drops lanes 4 to 7 of the word before a lane-0 start, which then hold the /T/,
-// so the first mPacket ends as a code error at the next start. Every other case is whole.
+// front end drops lanes 4 to 7 of the word before a lane-0 start, which hold the /T/ when
+// the gap is under 5, so the first mPacket ends as a code error at the next start. Every
+// other case is whole.
 // Express pairs, and pMAC pairs whose second mPacket is the final fragment of the first.
 void test_short_gap(unsigned first_lane) {
   std::string name = "short_gap_after_lane" + std::to_string(first_lane) + "_start";
@@ -1259,9 +1260,9 @@ void test_short_gap(unsigned first_lane) {
   unsigned lost = 0;
   unsigned frame_count = 0;
   for (unsigned next_lane : {0u, 4u}) {
-    for (unsigned gap = 1; gap <= 4; ++gap) {
+    for (unsigned gap = 1; gap <= 5; ++gap) {
       for (int pmac = 0; pmac < 2; ++pmac) {
-        bool loss = first_lane == 4 && next_lane == 0;
+        bool loss = first_lane == 4 && next_lane == 0 && gap < 5;
         raw.align();
         size_t start = raw.octets.size() + first_lane;
         unsigned body = pmac ? 64 : 72;  // data and check octets of the first mPacket
