@@ -110,5 +110,5 @@ pnr-eq-%:
 	  echo "report_json: report.json"; \
 	  echo "log_file: eq.log"; } > $(PNR_DIR)/$*/eq/job.yaml
 	cd $(PNR_DIR)/$*/eq && TMPDIR=/tmp eqcheck --config job.yaml > run.log 2>&1; \
-		status=$$?; echo "equivalence exit $$status" | tee -a $(call pnr_work,$*)/figures.txt; \
+		status=$$?; echo "equivalence exit $$status" | tee result; \
 		tail -5 run.log; test $$status = 0

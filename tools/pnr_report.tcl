@@ -46,8 +46,9 @@ foreach corner {WC BC} {
   puts $out "setup $corner all [worst $corner max]"
   puts $out "hold $corner all [worst $corner min]"
   set pointers [get_cells -quiet -hierarchical *_gray_q*]
-  if {[llength $pointers] > 0} {
-    puts $out "pointer $corner [worst $corner max -from $pointers]"
+  set synchronizers [get_cells -quiet -hierarchical *pointer_sync.stage_q*]
+  if {[llength $pointers] > 0 && [llength $synchronizers] > 0} {
+    puts $out "pointer $corner [worst $corner max -from $pointers -to $synchronizers]"
   }
 }
 set unconstrained [find_timing_paths -path_delay max -unconstrained -group_path_count 100000]
