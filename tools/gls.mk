@@ -11,12 +11,7 @@ GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_MACRO_MODELS := $(wildcard rtl/common/macros/*.sv)
 GLS_RESET_TB := dv/gls/kt_gls_reset_tb.sv
 
-# The cell models' flops are UDP tables. Poppy's Verilator mode takes the flow's own
-# re-implementation of the flops (dff.v) in place of the sequential file, so a netlist
-# that uses any other sequential cell fails to build there rather than run without it.
-GLS_CELLS_FOUR_STATE = $(wildcard $(GLS_CELL_DIR)/asap7sc7p5t_*_RVT_*.v) $(GLS_CELL_DIR)/empty.v
-GLS_CELLS_TWO_STATE = $(filter-out %_SEQ_RVT_TT_220101.v,$(GLS_CELLS_FOUR_STATE)) \
-	$(GLS_CELL_DIR)/dff.v
+GLS_CELL_MODELS = $(wildcard $(GLS_CELL_DIR)/asap7sc7p5t_*_RVT_*.v) $(GLS_CELL_DIR)/empty.v
 
 .PHONY: gls gls-synth gls-top gls-reset
 
@@ -49,7 +44,7 @@ $(GLS_DIR)/top/kt_tb: $(GLS_NETLIST) $(GLS_MACRO_MODELS) $(TOP_TB_SOURCES) $(TOP
 	mkdir -p $(GLS_DIR)/top
 	$(VERILATE) $(VERILATE_FLAGS) --cc --exe --build --top-module kt_switch \
 		-Wno-lint -Wno-style -Mdir $(GLS_DIR)/top/obj -o ../kt_tb \
-		$(GLS_CELLS_TWO_STATE) $(GLS_MACRO_MODELS) $(GLS_NETLIST) \
+		$(GLS_CELL_MODELS) $(GLS_MACRO_MODELS) $(GLS_NETLIST) \
 		$(addprefix $(CURDIR)/,$(TOP_TB_SOURCES) $(TOP_MODEL_SOURCES)) \
 		-CFLAGS "-std=c++17 $(TOP_INCLUDES) -DKT_NUM_PORTS=$(GLS_PORTS) \
 		-DKT_NUM_CELLS=$(GLS_CELLS) -O1" -LDFLAGS -lz > $(GLS_DIR)/top/build.log 2>&1 || \
@@ -69,7 +64,7 @@ gls-top: $(GLS_DIR)/top/kt_tb
 gls-reset: $(GLS_NETLIST) $(GLS_MACRO_MODELS) $(GLS_RESET_TB)
 	mkdir -p $(GLS_DIR)/reset
 	poppy sim -nospecify -DKT_NETLIST --top kt_gls_reset_tb --cache $(GLS_DIR)/reset/cache \
-		$(GLS_CELLS_FOUR_STATE) $(GLS_MACRO_MODELS) $(GLS_NETLIST) $(GLS_RESET_TB) \
+		$(GLS_CELL_MODELS) $(GLS_MACRO_MODELS) $(GLS_NETLIST) $(GLS_RESET_TB) \
 		> $(GLS_DIR)/reset/run.log 2>&1 || { grep -E 'MISS|FAIL|rror' $(GLS_DIR)/reset/run.log | head -30; exit 1; }
 	grep -q '^RESET X CHECK PASSED' $(GLS_DIR)/reset/run.log
 	grep '^RESET X CHECK' $(GLS_DIR)/reset/run.log
