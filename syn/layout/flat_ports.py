@@ -34,10 +34,11 @@ def elaborate(files, top, params):
 
 
 def parse_value(text):
-    match = re.fullmatch(r"(?:\d+'[sS]?d)?(\d+)", text)
+    match = re.fullmatch(r"(?:\d+'[sS]?([bdh]))?([0-9a-fA-F]+)", text)
     if not match:
-        sys.exit(f"unexpected parameter value {text}")
-    return int(match.group(1))
+        return None
+    base = {"b": 2, "h": 16}.get(match.group(1), 10)
+    return int(match.group(2), base)
 
 
 def array_sizes(source, names, values):
@@ -93,11 +94,11 @@ def main():
     probe_lines.append("endmodule")
     with tempfile.NamedTemporaryFile("w", suffix=".sv", delete=False) as probe:
         probe.write("\n".join(probe_lines) + "\n")
-    probe_body = elaborate(files + [probe.name], "kt_flat_probe", [])
+    probe_body = elaborate(files + [probe.name], "kt_flat_probe", []) if interfaces else {}
     Path(probe.name).unlink()
 
     members = {}
-    for instance in probe_body["members"]:
+    for instance in probe_body.get("members", []):
         if instance.get("kind") != "Instance":
             continue
         interface = instance["body"]["name"]
@@ -131,7 +132,7 @@ def main():
     for port in ports:
         name = port["name"]
         if port["kind"] == "Port":
-            base, dims = split_type(port["type"])
+            base, dims = split_type(re.sub(r"^\d+ ", "", port["type"]))
             declarations.append(f"{direction_words[port['direction']]} {base} {dims} {name}")
             connections.append((name, name))
             continue

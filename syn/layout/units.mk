@@ -1,8 +1,8 @@
 # Sources and sizes of each layout. A layout wraps its unit in flat ports
 # (flat_ports.py) and is named after the unit.
 
-LAYOUT_UNITS := kt_tx_mm kt_port_ctl kt_egress_sched kt_host kt_rx_mm \
-	kt_classifier kt_fdb kt_bm
+LAYOUT_UNITS := kt_tx_mm kt_port_ctl kt_egress_sched kt_host kt_rx_mm kt_classifier \
+	$(LAYOUT_FDB_BLOCKS) $(LAYOUT_BM_BLOCKS)
 
 LAYOUT_FILES_kt_tx_mm := rtl/tx_mm/kt_tx_mm.f
 LAYOUT_SOURCE_kt_tx_mm := rtl/tx_mm/kt_tx_mm.sv
@@ -28,19 +28,32 @@ LAYOUT_FILES_kt_classifier := rtl/classifier/kt_classifier.f
 LAYOUT_SOURCE_kt_classifier := rtl/classifier/kt_classifier.sv
 LAYOUT_PARAMS_kt_classifier := NUM_PORTS=6
 
-LAYOUT_FILES_kt_fdb := rtl/fdb/kt_fdb.f
-LAYOUT_SOURCE_kt_fdb := rtl/fdb/kt_fdb.sv
-LAYOUT_PARAMS_kt_fdb := NUM_PORTS=6
+# The database has no size parameter and the buffer manager is too large even at its
+# smallest size, so both are laid out block by block. The buffer manager's blocks are
+# built for 4,096 cells, the smallest buffer of the specification, and its register
+# block for 4 ports, because its counters at 6 ports take 47,000 cells.
+LAYOUT_FDB_BLOCKS := kt_fdb_pipe kt_fdb_engine kt_fdb_learn_queue kt_fdb_host kt_fdb_regs
+LAYOUT_BM_BLOCKS := kt_bm_writer kt_bm_alloc kt_bm_cell_ram kt_bm_admit kt_bm_enqueue \
+	kt_bm_egress kt_bm_regs
 
-# The smallest buffer of the specification, 4,096 cells, to stay inside one layout.
-LAYOUT_FILES_kt_bm := rtl/bm/kt_bm.f
-LAYOUT_SOURCE_kt_bm := rtl/bm/kt_bm.sv
-LAYOUT_PARAMS_kt_bm := NUM_PORTS=6 NUM_CELLS=4096
-LAYOUT_INTERFACE_PARAMS_kt_bm := kt_sched_if.NUM_PORTS=6
+$(foreach block,$(LAYOUT_FDB_BLOCKS),$(eval LAYOUT_FILES_$(block) := rtl/fdb/kt_fdb.f))
+$(foreach block,$(LAYOUT_FDB_BLOCKS),$(eval LAYOUT_SOURCE_$(block) := rtl/fdb/$(block).sv))
+LAYOUT_PARAMS_kt_fdb_host := NUM_PORTS=6
+LAYOUT_PARAMS_kt_fdb_regs := NUM_PORTS=6
+
+$(foreach block,$(LAYOUT_BM_BLOCKS),$(eval LAYOUT_FILES_$(block) := rtl/bm/kt_bm.f))
+$(foreach block,$(LAYOUT_BM_BLOCKS),$(eval LAYOUT_SOURCE_$(block) := rtl/bm/$(block).sv))
+LAYOUT_PARAMS_kt_bm_writer := CELL_ID_W=12
+LAYOUT_PARAMS_kt_bm_alloc := NUM_CTX=13 NUM_CELLS=4096
+LAYOUT_PARAMS_kt_bm_cell_ram := NUM_CELLS=4096
+LAYOUT_PARAMS_kt_bm_admit := NUM_PORTS=6 NUM_DESC=4096
+LAYOUT_PARAMS_kt_bm_enqueue := NUM_PORTS=6 NUM_CELLS=4096
+LAYOUT_PARAMS_kt_bm_egress := NUM_PORTS=6 NUM_CELLS=4096 NUM_DESC=4096
+LAYOUT_INTERFACE_PARAMS_kt_bm_egress := kt_sched_if.NUM_PORTS=6
+LAYOUT_PARAMS_kt_bm_regs := NUM_PORTS=4 NUM_CELLS=4096 NUM_DESC=4096
 
 LAYOUT_CLOCKS_kt_port_ctl := core_clk
 LAYOUT_CLOCKS_kt_egress_sched := core_clk
 LAYOUT_CLOCKS_kt_host := core_clk
 LAYOUT_CLOCKS_kt_classifier := core_clk
-LAYOUT_CLOCKS_kt_fdb := core_clk
-LAYOUT_CLOCKS_kt_bm := core_clk
+$(foreach block,$(LAYOUT_FDB_BLOCKS) $(LAYOUT_BM_BLOCKS),$(eval LAYOUT_CLOCKS_$(block) := core_clk))
