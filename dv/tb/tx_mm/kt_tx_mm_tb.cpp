@@ -21,6 +21,8 @@ namespace {
 constexpr unsigned TX_CELL_CREDITS = 4;
 constexpr unsigned CELL_BYTES = 64;
 constexpr unsigned RESET_CYCLES = 10;
+constexpr uint64_t CORE_FIRST_PS = 1000;
+constexpr uint64_t XGMII_FIRST_PS = 2300;
 
 int total_passed = 0;
 int total_failed = 0;
@@ -44,6 +46,8 @@ class CellSource {
     sending_ = false;
     credits_ = TX_CELL_CREDITS;
     abort_pending_ = false;
+    wait_ = 0;
+    stall_left_ = 0;
   }
 
   void offer(size_t index) { queue_.push_back(index); }
@@ -175,8 +179,8 @@ class Bench {
     context_->randSeed(1);
     context_->randReset(2);
     top_ = std::make_unique<Vkt_tx_mm_tb_top>(context_.get());
-    core_ = clocks_.add(CORE_PERIOD_PS, 1000);
-    xgmii_ = clocks_.add(XGMII_PERIOD_PS, 2300);
+    core_ = clocks_.add(CORE_PERIOD_PS, CORE_FIRST_PS);
+    xgmii_ = clocks_.add(XGMII_PERIOD_PS, XGMII_FIRST_PS);
     top_->tx_enable = 1;
     top_->preempt_active = 0;
     top_->add_frag_size = 0;
@@ -197,6 +201,49 @@ class Bench {
   }
 
   ~Bench() { top_->final(); }
+
+  // Starts a new run on the same simulation: both domains reset together, every input,
+  // stream, check and record as after construction. Sweeps of many short runs use this to
+  // keep one coverage record per test. The clocks start again in the phase they had at
+  // construction, under reset, so that runs of a sweep differ only in their stimulus.
+  void restart(const std::string& name) {
+    top_->core_rst_n = 0;
+    top_->xgmii_tx_rst_n = 0;
+    top_->eval();
+    uint64_t base = clocks_.now() + XGMII_PERIOD_PS;
+    clocks_ = ClockScheduler();
+    core_ = clocks_.add(CORE_PERIOD_PS, base + CORE_FIRST_PS);
+    xgmii_ = clocks_.add(XGMII_PERIOD_PS, base + XGMII_FIRST_PS);
+    name_ = name;
+    hook_ = nullptr;
+    top_->tx_enable = 1;
+    top_->preempt_active = 0;
+    top_->add_frag_size = 0;
+    top_->hold = 0;
+    top_->send_remote_fault = 0;
+    verify_pulse_ = false;
+    response_pulse_ = false;
+    emac_.reset();
+    pmac_.reset();
+    offered_.clear();
+    offered_base_ = 0;
+    done_base_[0] = emac_.dones();
+    done_base_[1] = pmac_.dones();
+    rx_ = MmReceiver();
+    words_.clear();
+    error_tail_cycles_.clear();
+    idle_words_ = 0;
+    events_ = TxEventCounts();
+    bad_allowed_ = 0;
+    underruns_allowed_ = 0;
+    allowed_violations_.clear();
+    passed_ = 0;
+    failed_ = 0;
+    core_reset_left_ = RESET_CYCLES;
+    xgmii_reset_left_ = RESET_CYCLES;
+    run_core(RESET_CYCLES * 3 + 60);
+    run_until([&] { return top_->tx_ready; }, 2000);
+  }
 
   // CONTROL
   void set_preempt(bool active) { top_->preempt_active = active; }
@@ -1119,8 +1166,8 @@ struct CutRun {
 
 constexpr unsigned HOLD_CYCLES = 500;
 
-CutRun run_cut(const CutSetup& setup, uint64_t request, const std::string& name) {
-  Bench bench(name);
+CutRun run_cut(Bench& bench, const CutSetup& setup, uint64_t request, const std::string& name) {
+  bench.restart(name);
   bench.set_preempt(true);
   bench.set_add_frag_size(setup.add_frag_size);
   bench.run_core(20);
@@ -1234,8 +1281,9 @@ SweepResult sweep_cut(const CutSetup& setup, const std::string& name) {
   unsigned uncut_run = 0;
   // requests are offered from the first cycle after the frames
   uint64_t request = setup.continuation ? setup.first_request + 1 : 1;
+  Bench bench(name);
   for (; request < 4000 && uncut_run < 6; ++request) {
-    CutRun run = run_cut(setup, request, name);
+    CutRun run = run_cut(bench, setup, request, name);
     std::string where = "request at cycle " + std::to_string(request);
     if (!run.ok) fail(where + ": traffic check failed");
     if (run.kind == CutRun::Kind::Before) {
@@ -1360,6 +1408,7 @@ void test_cut_123_130(unsigned start_lane) {
 void test_exact_minimum_request(unsigned start_lane) {
   std::string name = "exact_minimum_request_lane" + std::to_string(start_lane);
   int failures = 0;
+  Bench bench(name);
   for (unsigned add = 0; add < 4; ++add) {
     for (int continuation = 0; continuation < 2; ++continuation) {
       CutSetup setup;
@@ -1372,7 +1421,7 @@ void test_exact_minimum_request(unsigned start_lane) {
         CutSetup probe = setup;
         uint64_t request = 1;
         for (; request < 400; ++request) {
-          CutRun run = run_cut(probe, request, name);
+          CutRun run = run_cut(bench, probe, request, name);
           if (run.kind == CutRun::Kind::Cut) break;
         }
         setup.continuation = true;
@@ -1385,7 +1434,7 @@ void test_exact_minimum_request(unsigned start_lane) {
       unsigned after = 0;
       uint64_t request = continuation ? setup.first_request + 1 : 1;
       for (; request < 800; ++request) {
-        CutRun run = run_cut(setup, request, name);
+        CutRun run = run_cut(bench, setup, request, name);
         if (!run.ok) {
           std::printf("  FAIL %s: traffic check failed at request %llu\n", label.c_str(),
                       static_cast<unsigned long long>(request));
@@ -1442,16 +1491,17 @@ void test_hold_final_fragment_sweep() {
   };
   CutSetup setup;
   setup.size = 180;
+  Bench bench(name);
   uint64_t request = 1;
   for (; request < 400; ++request) {
-    if (run_cut(setup, request, name).kind == CutRun::Kind::Cut) break;
+    if (run_cut(bench, setup, request, name).kind == CutRun::Kind::Cut) break;
   }
   unsigned held = 0;
   unsigned sent = 0;
   bool switched = false;
   long threshold = -1;
   for (uint64_t rise = request; rise < request + 160; ++rise) {
-    Bench bench(name);
+    bench.restart(name);
     bench.set_preempt(true);
     bench.run_core(20);
     bench.offer(tagged_frame(68, true, 1), true);
@@ -1512,12 +1562,13 @@ void test_hold_register_stage() {
   auto fail = [&](const std::string& what) {
     if (failures++ < 12) std::printf("  FAIL %s: %s\n", name.c_str(), what.c_str());
   };
+  Bench bench(name);
   // The latency table gives the pick of an express frame. A pMAC frame reaches the pins in
   // the same transmit word at every phase of the offer, so it is picked in the same cycle.
   for (unsigned phase = 0; phase < 12; ++phase) {
     uint64_t start[2] = {0, 0};
     for (int express = 0; express < 2; ++express) {
-      Bench bench(name);
+      bench.restart(name);
       bench.set_preempt(true);
       bench.run_core(40 + phase);
       bench.offer(tagged_frame(64, express != 0, 1), express != 0);
@@ -1531,7 +1582,7 @@ void test_hold_register_stage() {
   }
   // new frames
   for (int offset = -6; offset <= 6; ++offset) {
-    Bench bench(name);
+    bench.restart(name);
     bench.set_preempt(true);
     bench.run_core(40);
     uint64_t base = bench.core_cycles() + 10;
@@ -1571,14 +1622,14 @@ void test_hold_register_stage() {
   CutRun run;
   uint64_t request = 1;
   for (; request < 400; ++request) {
-    run = run_cut(setup, request, name);
+    run = run_cut(bench, setup, request, name);
     if (run.kind == CutRun::Kind::Cut) break;
   }
   unsigned held = 0;
   unsigned resumed = 0;
   unsigned late_pick = 0;
   for (uint64_t rise = request; rise < request + 200 && held + resumed < 200; ++rise) {
-    Bench bench(name);
+    bench.restart(name);
     bench.set_preempt(true);
     bench.run_core(20);
     bench.offer(tagged_frame(68, true, 1), true);
