@@ -192,6 +192,13 @@ Registers and counters
 The registers are listed with the register map of the interface specification. Every
 decision is counted by its reason. The counters are 48 bits wide.
 
+All decision counters share one incrementer, which takes two register stages. The reason
+is registered first, then the selected counter's value, and the sum is written back in the
+cycle after that. A decision is therefore seen by a register read that starts three or more
+cycles after the decision cycle. When two decisions of one reason follow each other, the
+second takes the sum of the first directly, so no decision is lost. ``LEARN_LOST`` and
+``RECORD_OVERFLOW`` have incrementers of their own and count in the cycle of their event.
+
 Verification notes
 ------------------
 

@@ -151,10 +151,15 @@ module kt_classifier_regs
   end
 
   // COUNTERS
-  // The reason is registered first, so one shared incrementer serves every counter.
+  // The reason is registered first and the counter it selects next, so one shared
+  // incrementer serves every counter without a select in front of it.
   logic    [NUM_COUNTERS-1:0][COUNT_W-1:0] counters;
   logic                                    count_valid;
   reason_e                                 count_reason;
+  logic                                    add_valid;
+  reason_e                                 add_reason;
+  logic    [     COUNT_W-1:0]              add_value;  // count before this decision
+  logic                                    add_forward;
   logic    [     COUNT_W-1:0]              decision_count;
   logic    [    COUNT_W-33:0]              high_hold;
 
@@ -172,7 +177,26 @@ module kt_classifier_regs
     end
   end
 
-  assign decision_count = counters[count_reason] + 1'b1;
+  // A decision of the reason being added takes the sum, because its counter is written
+  // only at the end of this cycle.
+  assign add_forward = add_valid && (add_reason == count_reason);
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      add_valid <= 1'b0;
+    end else if (count_valid || add_valid) begin
+      add_valid <= count_valid;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (count_valid) begin
+      add_reason <= count_reason;
+      add_value  <= add_forward ? decision_count : counters[count_reason];
+    end
+  end
+
+  assign decision_count = add_value + 1'b1;
 
   for (genvar index = 0; index < NUM_COUNTERS; index++) begin : g_counter
     logic bump;
@@ -182,7 +206,7 @@ module kt_classifier_regs
     end else if (index == COUNTER_OVERFLOW) begin : g_overflow
       assign bump = record_overflow;
     end else begin : g_reason
-      assign bump = count_valid && 32'(count_reason) == index;
+      assign bump = add_valid && 32'(add_reason) == index;
     end
 
     always_ff @(posedge core_clk) begin
