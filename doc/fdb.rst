@@ -237,7 +237,9 @@ These rules keep every decision on current data:
   other at one per cycle, as long as no entry write waits.
 - The CAM is compared one cycle before the decision and decided against its current
   contents. A CAM entry whose key changed at the edge before the decision is treated as
-  no match.
+  no match. Because a key is held at most once, the decision takes the CAM hit's slot
+  number and contents as an OR over the matching slots rather than through a priority
+  select.
 - Free slots are taken from the data of the deciding operation, so two operations never
   claim one free slot, and a key is never inserted twice.
 - Static entries are written only by host commits and deletes.

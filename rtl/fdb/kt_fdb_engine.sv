@@ -208,6 +208,8 @@ module kt_fdb_engine
   logic         [WAY_W-1:0] hit_way;
   logic                     cam_hit;
   logic         [CAM_W-1:0] cam_hit_index;
+  entry_t                   cam_hit_entry;
+  logic                     cam_hit_age;
   logic                     way_free_any;
   logic         [WAY_W-1:0] way_free;
   logic                     cam_free_any;
@@ -245,13 +247,19 @@ module kt_fdb_engine
       end
     end
 
+    // The CAM match is one-hot (kt_fdb_chk), so the hit is an OR of the matching slot's
+    // number and contents. A priority select here is too slow for the CAM write.
     cam_hit       = |view_cam_match;
     cam_hit_index = '0;
+    cam_hit_entry = '0;
+    cam_hit_age   = 1'b0;
     cam_free_any  = 1'b0;
     cam_free      = '0;
     for (int index = CAM_DEPTH - 1; index >= 0; index--) begin
       if (view_cam_match[index]) begin
-        cam_hit_index = CAM_W'(index);
+        cam_hit_index = cam_hit_index | CAM_W'(index);
+        cam_hit_entry = cam_hit_entry | cam_entries[index];
+        cam_hit_age   = cam_hit_age | cam_ages[index];
       end
       if (!cam_entries[index].valid) begin
         cam_free_any = 1'b1;
@@ -267,8 +275,8 @@ module kt_fdb_engine
           mac: op.mac,
           dest: op.dest
       };
-  assign hit_entry = way_hit ? view_entries[hit_way] : cam_entries[cam_hit_index];
-  assign hit_age = way_hit ? view_ages[hit_way] : cam_ages[cam_hit_index];
+  assign hit_entry = way_hit ? view_entries[hit_way] : cam_hit_entry;
+  assign hit_age = way_hit ? view_ages[hit_way] : cam_hit_age;
   assign sweep_index = op.rows[0][CAM_W-1:0];
   assign sweep_cam_valid = op.rows[0] < row_t'(CAM_DEPTH);
   assign sweep_cam = cam_entries[sweep_index];

@@ -188,28 +188,17 @@ module kt_fdb_pipe
   end
 
   // CAM slot that changed key at the last edge
-  logic                 stale_valid;
-  logic [    CAM_W-1:0] stale_index;
+  // The slot is registered one-hot, so the mask in front of the engine needs no decode.
   logic [CAM_DEPTH-1:0] stale_mask;
+  logic                 stale_next;
+
+  assign stale_next = cam_write.entry_write && cam_write.key_changed;
 
   always_ff @(posedge core_clk) begin
     if (!core_rst_n) begin
-      stale_valid <= 1'b0;
-    end else if (cam_write.entry_write || stale_valid) begin
-      stale_valid <= cam_write.entry_write && cam_write.key_changed;
-    end
-  end
-
-  always_ff @(posedge core_clk) begin
-    if (cam_write.entry_write) begin
-      stale_index <= cam_write.index;
-    end
-  end
-
-  always_comb begin
-    stale_mask = '0;
-    if (stale_valid) begin
-      stale_mask[stale_index] = 1'b1;
+      stale_mask <= '0;
+    end else if (stale_next || stale_mask != '0) begin
+      stale_mask <= stale_next ? CAM_DEPTH'(1) << cam_write.index : '0;
     end
   end
 
