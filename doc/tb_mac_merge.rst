@@ -359,6 +359,10 @@ Transmit tests
      - HOLD rising at every cycle while a final fragment of 120 octets is issued and
        sent. It is never cut, and the pMAC frame queued behind it is held for early
        rises and sent for late ones, changing once along the sweep.
+   * - ``hold_preempt_off``
+     - HOLD pulses with preemption off and on, a pMAC frame offered under each. The
+       frame waits for HOLD to fall either way, and only the pulses with preemption on
+       give a HOLD event, one cycle after the rise.
    * - ``underrun_express_400``, ``_404``, ``underrun_pmac_600``
      - the third cell of a frame held back 300 core cycles. One word with /E/ in lane 0,
        /T/ in lane 1 and idle after, one underrun event within 10 core cycles of that

@@ -1552,6 +1552,35 @@ void test_hold_final_fragment_sweep() {
   finish_test(name, failures, "final fragment never cut");
 }
 
+// HOLD gives its event one cycle after it rises only while preemption is active, and
+// holds new pMAC frames either way, since the order of mPackets names no format.
+void test_hold_preempt_off() {
+  Bench bench("hold_preempt_off");
+  bench.run_core(20);
+  std::vector<uint64_t> rises;
+  for (int preempt = 0; preempt < 2; ++preempt) {
+    bench.set_preempt(preempt != 0);
+    for (unsigned pulse = 0; pulse < 3; ++pulse) {
+      bench.run_core(50);
+      bench.set_hold(true);
+      if (preempt) rises.push_back(bench.core_cycles());
+      size_t before = bench.receiver().mpackets().size();
+      bench.offer(tagged_frame(100 + pulse, false, 10 * preempt + pulse), false);
+      bench.run_core(400);
+      bench.expect(bench.receiver().mpackets().size() == before && !bench.receiver().in_mpacket(),
+                   std::string("pMAC frame started under HOLD with preemption ") + (preempt ? "on" : "off"));
+      bench.set_hold(false);
+      bench.drain();
+    }
+  }
+  bench.check_traffic();
+  const std::vector<uint64_t>& events = bench.events().hold_cycles;
+  bool timed = events.size() == rises.size();
+  for (size_t index = 0; timed && index < events.size(); ++index) timed = events[index] == rises[index] + 1;
+  bench.expect(timed, "HOLD events " + std::to_string(events.size()) + ", each one cycle after a rise with preemption on");
+  bench.report();
+}
+
 // HOLD has one register stage. A pMAC frame whose single cell arrives in cycle 0 is picked
 // in cycle 1 on an idle port, so it still starts when HOLD rises in cycle 0 and waits for
 // HOLD to fall when HOLD rises in cycle -1. A continuation resumes only if picked no later
@@ -1784,6 +1813,7 @@ std::vector<Test> tests(bool sweep) {
       {"hold_cut_lane4", [] { test_hold_cut(4); }},
       {"hold_register_stage", test_hold_register_stage},
       {"hold_final_fragment_sweep", test_hold_final_fragment_sweep},
+      {"hold_preempt_off", test_hold_preempt_off},
       {"underrun_express_400", [] { test_underrun(true, 400); }},
       {"underrun_express_404", [] { test_underrun(true, 404); }},
       {"underrun_pmac_600", [] { test_underrun(false, 600); }},
