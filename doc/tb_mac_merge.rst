@@ -349,12 +349,15 @@ Transmit tests
        cycle after HOLD rises.
    * - ``hold_register_stage``
      - a single-cell pMAC frame and HOLD rising 6 cycles before to 6 cycles after its
-       cell, on an idle port. The frame must start when HOLD rises in the cell's cycle or
-       later, because its pick comes in the next cycle, and wait for HOLD to fall
-       otherwise. The pMAC and express frames are checked to reach the pins in the same
-       word at 12 offer phases, so the latency table's pick cycle applies. Then HOLD
-       rising at every cycle around the pick of a continuation, whose pick is two cycles
-       before its fragment event: never picked two or more cycles after HOLD rose.
+       cell, on an idle port. The frame is picked in the cycle after its cell, so it must
+       start when HOLD rises in that cycle or later (a pick in the first cycle of HOLD
+       goes ahead) and wait for HOLD to fall otherwise. The pMAC and express frames are
+       checked to reach the pins in the same word at 12 offer phases, so the latency
+       table's pick cycle applies to both.
+   * - ``hold_register_stage_continuation``
+     - HOLD rising at every cycle around the pick of a continuation, whose pick is two
+       cycles before its fragment event. It is never picked after the first cycle of
+       HOLD, and one run picks it in that cycle.
    * - ``hold_final_fragment_sweep``
      - HOLD rising at every cycle while a final fragment of 120 octets is issued and
        sent. It is never cut, and the pMAC frame queued behind it is held for early
@@ -408,8 +411,8 @@ Cover points
   on a first fragment and on a continuation (``cut_position_*``).
 - A request on the octet of the minimum, and one cycle after it (``exact_minimum_request_*``).
 - A transmit underrun, followed by a start in lane 0 and in lane 4 (``underrun_*``).
-- HOLD rising in every cycle of a cuttable frame and of a final fragment, and in the cycle
-  after the pick of a continuation (``hold_*``).
+- HOLD rising in every cycle of a cuttable frame and of a final fragment, and in the
+  cycle of the pick of a new frame and of a continuation (``hold_*``).
 - Gaps of 1 to 5 octets before lane-0 and lane-4 starts, after both (``short_gap_*``).
 - Every frame and fragment count pair of SMD-C (``smd_every_kind``).
 
@@ -457,8 +460,9 @@ A test that fails on the current design and is listed in ``TX_MM_KNOWN_FAIL`` or
 Known failures
 --------------
 
-- ``hold_register_stage`` (transmit): a single-cell pMAC frame whose cell arrives in the
-  cycle HOLD rises is held until HOLD falls, although the latency table puts its pick in
-  the next cycle, where HOLD's register stage still lets a pick through. HOLD rising one
-  cycle later lets it go, so new frames are blocked one cycle sooner than the
-  specification gives. Continuations follow the specification.
+- ``hold_register_stage_continuation`` (transmit): HOLD rising three cycles before a
+  continuation's fragment event does not hold the continuation back, so by the event
+  timing of the transmit specification it was picked in the second cycle of HOLD, where
+  no pick may be made. Either continuations keep a
+  two-cycle window, or their fragment event comes a cycle later than specified. New
+  frames follow the specification.

@@ -1581,10 +1581,11 @@ void test_hold_preempt_off() {
   bench.report();
 }
 
-// HOLD has one register stage. A pMAC frame whose single cell arrives in cycle 0 is picked
-// in cycle 1 on an idle port, so it still starts when HOLD rises in cycle 0 and waits for
-// HOLD to fall when HOLD rises in cycle -1. A continuation resumes only if picked no later
-// than one cycle after HOLD rises; its pick is two cycles before its fragment event.
+// HOLD has one register stage: a pick in the first cycle in which HOLD is high goes ahead,
+// and none is made from the next cycle on. A pMAC frame whose single cell arrives in cycle
+// 0 is picked in cycle 1 on an idle port, so it starts when HOLD rises in cycle 1 and
+// waits for HOLD to fall when HOLD rises in cycle 0. A continuation's pick is two cycles
+// before its fragment event, and must not come after the cycle in which HOLD rises.
 void test_hold_register_stage() {
   std::string name = "hold_register_stage";
   int failures = 0;
@@ -1632,21 +1633,31 @@ void test_hold_register_stage() {
     bench.check_traffic();
     long start = find_mpacket(bench.receiver(), SmdKind::S);
     bool sent_under_hold = start >= 0 && bench.receiver().mpackets()[static_cast<size_t>(start)].start_word < release_word;
-    bool expected = offset >= 0;
+    bool expected = offset >= 1;
     std::printf("  HOLD rises in core cycle %llu, %+d from the cell: frame %s, /S/ at transmit word %lld, HOLD fell at word %llu\n",
                 static_cast<unsigned long long>(hold_cycle), offset, sent_under_hold ? "sent" : "held",
                 start >= 0 ? static_cast<long long>(bench.receiver().mpackets()[static_cast<size_t>(start)].start_word) : -1LL,
                 static_cast<unsigned long long>(release_word));
     if (sent_under_hold != expected) {
       fail(std::string("HOLD rising ") + std::to_string(offset) + " cycles from the cell: frame " +
-           (sent_under_hold ? "picked two or more cycles after HOLD rose" : "held although picked in the cycle after HOLD rose"));
+           (sent_under_hold ? "picked after the first cycle of HOLD" : "held although picked in the first cycle of HOLD"));
     }
     bench.expect(bench.events().hold_cycles.size() == 1 && bench.events().hold_cycles[0] == hold_cycle + 1,
                  "one HOLD event, in the cycle after HOLD rose");
     if (bench.report(false)) fail("traffic check failed at offset " + std::to_string(offset));
   }
-  // continuations: an express frame cuts a frame at its minimum, HOLD rises around the pick
-  // of the continuation
+  finish_test(name, failures, "HOLD timing of new frames checked");
+}
+
+// HOLD rising at every cycle around the pick of a continuation. An express frame cuts a
+// frame of 1,000 octets at its minimum.
+void test_hold_register_stage_continuation() {
+  std::string name = "hold_register_stage_continuation";
+  int failures = 0;
+  auto fail = [&](const std::string& what) {
+    if (failures++ < 12) std::printf("  FAIL %s: %s\n", name.c_str(), what.c_str());
+  };
+  Bench bench(name);
   CutSetup setup;
   CutRun run;
   uint64_t request = 1;
@@ -1657,6 +1668,7 @@ void test_hold_register_stage() {
   unsigned held = 0;
   unsigned resumed = 0;
   unsigned late_pick = 0;
+  uint64_t last_held = 0;
   for (uint64_t rise = request; rise < request + 200 && held + resumed < 200; ++rise) {
     bench.restart(name);
     bench.set_preempt(true);
@@ -1683,16 +1695,24 @@ void test_hold_register_stage() {
     uint64_t pick = bench.events().fragment_cycles[0] - 2;
     if (pick >= hold_cycle + HOLD_CYCLES) {
       ++held;
+      last_held = rise;
     } else if (pick >= hold_cycle) {
+      std::printf("  HOLD rises in cycle %llu (%llu after the offer), fragment event in cycle %llu\n",
+                  static_cast<unsigned long long>(hold_cycle), static_cast<unsigned long long>(rise),
+                  static_cast<unsigned long long>(pick + 2));
       ++resumed;
-      late_pick += pick == hold_cycle + 1;
-      if (pick > hold_cycle + 1) {
-        fail("continuation picked " + std::to_string(pick - hold_cycle) + " cycles after HOLD rose");
+      late_pick += pick == hold_cycle;
+      if (pick > hold_cycle) {
+        fail("continuation picked in core cycle " + std::to_string(pick) + " (fragment event in cycle " +
+             std::to_string(pick + 2) + "), " + std::to_string(pick - hold_cycle) + " cycles after HOLD rose in cycle " +
+             std::to_string(hold_cycle));
       }
     }
   }
-  std::printf("  continuations: %u held, %u picked after HOLD rose (%u in the cycle after)\n", held, resumed, late_pick);
+  std::printf("  continuations: %u held, the last for HOLD rising %llu cycles after the offer, %u picked while HOLD was high (%u in its first cycle)\n",
+              held, static_cast<unsigned long long>(last_held), resumed, late_pick);
   if (!held) fail("no continuation was held");
+  if (!late_pick) fail("no continuation was picked in the first cycle of HOLD");
   finish_test(name, failures, "HOLD timing checked");
 }
 
@@ -1812,6 +1832,7 @@ std::vector<Test> tests(bool sweep) {
       {"hold_cut_lane0", [] { test_hold_cut(0); }},
       {"hold_cut_lane4", [] { test_hold_cut(4); }},
       {"hold_register_stage", test_hold_register_stage},
+      {"hold_register_stage_continuation", test_hold_register_stage_continuation},
       {"hold_final_fragment_sweep", test_hold_final_fragment_sweep},
       {"hold_preempt_off", test_hold_preempt_off},
       {"underrun_express_400", [] { test_underrun(true, 400); }},
