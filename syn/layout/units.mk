@@ -57,3 +57,6 @@ LAYOUT_CLOCKS_kt_egress_sched := core_clk
 LAYOUT_CLOCKS_kt_host := core_clk
 LAYOUT_CLOCKS_kt_classifier := core_clk
 $(foreach block,$(LAYOUT_FDB_BLOCKS) $(LAYOUT_BM_BLOCKS),$(eval LAYOUT_CLOCKS_$(block) := core_clk))
+
+# Clock ports where they are not named as the clocks.
+$(foreach block,$(LAYOUT_BM_BLOCKS),$(eval LAYOUT_CLOCK_PORTS_$(block) := clk))
