@@ -102,7 +102,7 @@ pnr-eq-%:
 	  echo "mode: replace"; \
 	  echo "golden_x: free"; \
 	  echo "coarse_cells: true"; \
-	  echo "clock: [$(shell echo $(LAYOUT_CLOCKS_$*) | sed 's/ /, /g')]"; \
+	  echo "clock: [$(shell echo $(or $(LAYOUT_CLOCK_PORTS_$*),$(LAYOUT_CLOCKS_$*)) | sed 's/ /, /g')]"; \
 	  $(if $(word 2,$(LAYOUT_CLOCKS_$*)),echo "control_rule: off";) \
 	  echo "hints: ['in/stages']"; \
 	  echo "threads: $(PNR_THREADS)"; \
