@@ -13,8 +13,9 @@ COV_DAT := $(COV_BUILD)/dat
 # every cycle gets -O1, and the code that runs once, which registers every coverage point,
 # gets -O0. Functions are split and the files are not grouped, so they compile in parallel.
 COV_VERILATE_FLAGS := $(filter-out -CFLAGS "-O2",$(VERILATE_FLAGS))
-COV_FLAGS := $(COV_VERILATE_FLAGS) --coverage-line --coverage-user --output-split 5000 \
-	--output-split-cfuncs 1000 --output-groups 0 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
+COV_FLAGS := $(COV_VERILATE_FLAGS) $(COV_DIR)/kt_cov.vlt --coverage-line --coverage-user \
+	--output-split 5000 --output-split-cfuncs 1000 --output-groups 0 \
+	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
 
 # C++ harnesses own their context, so a bound final block writes their counts
 COV_HOOK := $(COV_DIR)/kt_cov_dump.sv $(CURDIR)/$(COV_DIR)/kt_cov_dump.cpp
@@ -68,7 +69,7 @@ COV_TOP_BIN := $(COV_TOP_DIR)/p6_c16384/kt_tb
 
 $(COV_TOP_BIN): $(TOP_RTL) $(TOP_TB_SOURCES) $(TOP_MODEL_SOURCES) $(TOP_HEADERS) \
 		rtl/kt_switch.f rtl/kt_switch_chk.f $(COV_DIR)/kt_cov_dump.sv $(COV_DIR)/kt_cov_dump.cpp \
-		$(COV_COVER_TOP)
+		$(COV_COVER_TOP) $(COV_DIR)/kt_cov.vlt
 	@mkdir -p $(COV_TOP_DIR)/p6_c16384
 	$(VERILATOR) $(COV_FLAGS) --cc --exe --build --top-module kt_switch \
 		-GNUM_PORTS=6 -GNUM_CELLS=16384 -Mdir $(COV_TOP_DIR)/p6_c16384/obj -o ../kt_tb \
@@ -100,7 +101,7 @@ coverage-top: $(addprefix $(COV_TOP_DIR)/run/,$(addsuffix .status,$(COV_TOP_RUNS
 # C++ UNIT HARNESSES
 # cov_cc_build(bench, top module, sources, C flags, link flags)
 define cov_cc_build
-$(COV_BUILD)/$(1)/V$(2): $(filter %.sv %.f %.cpp,$(3)) $(COV_DIR)/kt_cov_dump.sv \
+$(COV_BUILD)/$(1)/V$(2): $(filter %.sv %.f %.cpp,$(3)) $(COV_DIR)/kt_cov_dump.sv $(COV_DIR)/kt_cov.vlt \
 		$(COV_DIR)/kt_cov_dump.cpp $(wildcard dv/model/*/*.h)
 	@mkdir -p $(COV_BUILD)/$(1)
 	$(VERILATOR) $(COV_FLAGS) --cc --exe --build -Mdir $(COV_BUILD)/$(1) \
@@ -109,7 +110,8 @@ $(COV_BUILD)/$(1)/V$(2): $(filter %.sv %.f %.cpp,$(3)) $(COV_DIR)/kt_cov_dump.sv
 		{ grep -m 30 -E 'Error|error' $(COV_BUILD)/$(1)/build.log; echo "FAIL: cov_$(1)_build"; exit 1; }
 endef
 
-# cov_cc_suite(bench, binary): every test that the binary lists, each in its own process
+# cov_cc_suite(bench, binary, known failures): every test that the binary lists, each in its
+# own process. A test on the bench's list of known failures that fails is set aside as known.
 define cov_cc_suite
 coverage-$(1): $(2)
 	@mkdir -p $(COV_DAT) $(COV_BUILD)/failed $(COV_BUILD)/$(1)/run
@@ -123,7 +125,8 @@ coverage-$(1): $(2)
 				test -f $$$$file && mv $$$$file $(COV_DAT)/$(1)__$$$$(basename $$$$file); \
 			done; \
 		else \
-			echo "FAIL: cov_$(1)_$$$$test"; echo "$(1) $$$$test fail" > $$$$run.status; \
+			verdict=fail; [[ " $(3) " != *" $$$$test "* ]] || verdict=known; \
+			echo "FAIL: cov_$(1)_$$$$test ($$$$verdict)"; echo "$(1) $$$$test $$$$verdict" > $$$$run.status; \
 			mv $$$$run.*.dat $(COV_BUILD)/failed/ 2> /dev/null || true; \
 		fi; \
 	done
@@ -132,12 +135,12 @@ endef
 $(eval $(call cov_cc_build,rx_mm,kt_rx_mm_tb_top,-f rtl/rx_mm/kt_rx_mm.f $(RX_MM_TB_CHK) \
 	$(COV_COVER_RX_MM) dv/tb/rx_mm/kt_rx_mm_tb_top.sv $(abspath $(RX_MM_TB_CPP)),\
 	-std=c++17 -I$(abspath dv/model/common) -I$(abspath dv/model/mm),-LDFLAGS -lz))
-$(eval $(call cov_cc_suite,rx_mm,$(COV_BUILD)/rx_mm/Vkt_rx_mm_tb_top))
+$(eval $(call cov_cc_suite,rx_mm,$(COV_BUILD)/rx_mm/Vkt_rx_mm_tb_top,$(RX_MM_KNOWN_FAIL)))
 
 $(eval $(call cov_cc_build,tx_mm,kt_tx_mm_tb_top,-f rtl/tx_mm/kt_tx_mm.f $(TX_MM_TB_CHK) \
 	$(COV_COVER_TX_MM) dv/tb/tx_mm/kt_tx_mm_tb_top.sv $(abspath $(TX_MM_TB_CPP)),\
 	-std=c++17 -I$(abspath dv/model/common) -I$(abspath dv/model/mm),-LDFLAGS -lz))
-$(eval $(call cov_cc_suite,tx_mm,$(COV_BUILD)/tx_mm/Vkt_tx_mm_tb_top))
+$(eval $(call cov_cc_suite,tx_mm,$(COV_BUILD)/tx_mm/Vkt_tx_mm_tb_top,$(TX_MM_KNOWN_FAIL)))
 
 # Forwarding database at the default size only
 $(eval $(call cov_cc_build,fdb,kt_fdb_tb_top,-GNUM_PORTS=6 -f rtl/fdb/kt_fdb.f $(FDB_TB_CHK) \
@@ -148,7 +151,7 @@ $(eval $(call cov_cc_suite,fdb,$(COV_BUILD)/fdb/Vkt_fdb_tb_top))
 # SV TESTBENCHES
 # Their generated main writes the counts to the file named on the command line.
 COV_CLS_DIR := $(COV_BUILD)/classifier
-$(COV_CLS_DIR)/Vkt_classifier_tb: $(CLS_TB_DEPS)
+$(COV_CLS_DIR)/Vkt_classifier_tb: $(CLS_TB_DEPS) $(COV_DIR)/kt_cov.vlt
 	@mkdir -p $(COV_CLS_DIR)
 	$(VERILATOR) $(COV_FLAGS) --binary --top-module kt_classifier_tb \
 		-GNUM_PORTS=6 -Mdir $(COV_CLS_DIR) -Idv/tb/classifier $(CLS_TB_RTL) $(CLS_TB_CHK) \
@@ -167,12 +170,17 @@ $(foreach test,$(CLS_TB_TESTS),$(eval $(call cov_cls_run,$(test))))
 
 coverage-classifier: $(addprefix $(COV_CLS_DIR)/run/,$(addsuffix .status,$(CLS_TB_TESTS)))
 
-# Buffer manager bench at 4,096 cells, so the buffer manager is measured at two sizes
+# Buffer manager bench at 4,096 cells, so the buffer manager is measured at two sizes.
+# The bench runs its tests from one initial block, which becomes a single generated
+# function of over 100,000 lines. At -O1 it alone took more than 20 minutes to compile,
+# so this build compiles everything at -O0.
+COV_BM_FLAGS := $(subst OPT_FAST=-O1,OPT_FAST=-O0,$(COV_FLAGS))
 COV_BM_DIR := $(COV_BUILD)/bm/p6_c4096
 $(COV_BM_DIR)/Vkt_bm_tb_top: $(BM_TB_SOURCES) $(BM_TB_INCLUDES) rtl/bm/kt_bm.f $(COV_COVER_BM) \
+		$(COV_DIR)/kt_cov.vlt \
 		rtl/sched/kt_egress_sched.f $(wildcard rtl/bm/*.sv rtl/sched/*.sv rtl/common/*.sv)
 	@mkdir -p $(COV_BM_DIR)
-	$(VERILATOR) $(COV_FLAGS) --binary --top-module kt_bm_tb_top -I$(BM_TB_DIR) \
+	$(VERILATOR) $(COV_BM_FLAGS) --binary --top-module kt_bm_tb_top -I$(BM_TB_DIR) \
 		-GNUM_PORTS=6 -GNUM_CELLS=4096 -Mdir $(COV_BM_DIR) $(BM_TB_RTL) $(BM_TB_CHK) \
 		$(COV_COVER_BM) $(BM_TB_SOURCES) > $(COV_BM_DIR)/build.log 2>&1 || \
 		{ tail -n 30 $(COV_BM_DIR)/build.log; echo "FAIL: cov_bm_build"; exit 1; }

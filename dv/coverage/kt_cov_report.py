@@ -23,6 +23,10 @@ UNITS = [
     ("common", "common"),
 ]
 
+# Units whose RTL holds no statement or condition that Verilator counts, with the bench that
+# builds them. kt_switch only wires the units together with continuous assignments.
+NO_POINTS = {"kt_switch": "top"}
+
 # Cover points of the test plan: the named cover properties of the bound cover modules
 COVER_PAGE = "v_user/kt_cover_"
 
@@ -113,7 +117,7 @@ def excluded(entries, file, line, comment):
     return False
 
 
-def source_line(file, line):
+def text_of_line(file, line):
     try:
         with open(file, encoding="utf-8", errors="replace") as handle:
             for number, text in enumerate(handle, 1):
@@ -122,6 +126,17 @@ def source_line(file, line):
     except OSError:
         pass
     return "(source not found)"
+
+
+def ranges(numbers):
+    """Line numbers as a compact list such as 12, 15-18."""
+    spans = []
+    for number in numbers:
+        if spans and number == spans[-1][1] + 1:
+            spans[-1][1] = number
+        else:
+            spans.append([number, number])
+    return ", ".join(f"{first}-{last}" if last > first else f"{first}" for first, last in spans)
 
 
 def percent(hit, total):
@@ -206,6 +221,9 @@ def main():
     short = False
     for unit in [unit for _, unit in UNITS] + ["design"]:
         line_hit, line_total, branch_hit, branch_total = table[unit]
+        if line_total == 0 and NO_POINTS.get(unit) in benches["design"]:
+            rows.append((unit, "no points", "", "no points", "", "n/a", NO_POINTS[unit]))
+            continue
         if line_total == 0:
             rows.append((unit, "not measured", "", "not measured", "", "FAIL", ""))
             short = True
@@ -214,7 +232,8 @@ def main():
         branch_pct = percent(branch_hit, branch_total)
         verdict = "PASS" if min(line_pct, branch_pct) >= args.target else "FAIL"
         # The whole design passes only with every unit measured
-        if unit == "design" and any(table[name][1] == 0 for _, name in UNITS):
+        if unit == "design" and any(table[name][1] == 0 and name not in NO_POINTS
+                                    for _, name in UNITS):
             verdict = "FAIL"
         short |= verdict == "FAIL"
         rows.append((unit, f"{line_hit}/{line_total}", f"{line_pct:.1f}",
@@ -232,6 +251,24 @@ def main():
 
     text = [rule, format_row(header), rule]
     text += [rule if row is None else format_row(row) for row in rows] + [rule]
+
+    # MISSED POINTS
+    # Lines and branches never hit, for every unit under the target
+    failing = [row[0] for row in rows if row and row[5] == "FAIL" and row[0] in table and
+               row[0] != "design" and table[row[0]][1]]
+    for unit in failing:
+        text += ["", f"Missed in {unit}:"]
+        missed_lines = collections.defaultdict(list)
+        for (name, file, line), count in sorted(lines.items()):
+            if name == unit and count == 0:
+                missed_lines[file].append(line)
+        missed_branches = collections.defaultdict(set)
+        for (name, file, line, *_), count in sorted(branches.items()):
+            if name == unit and count == 0:
+                missed_branches[file].add(line)
+        for file in sorted(set(missed_lines) | set(missed_branches)):
+            text.append(f"  {file} lines {ranges(missed_lines[file]) or '-'}, "
+                        f"branches at {ranges(sorted(missed_branches[file])) or '-'}")
 
     # COVER POINTS
     missed = [(module, name) for (module, _, name), count in sorted(covers.items()) if count == 0]
@@ -257,22 +294,27 @@ def main():
     for root, _, files in os.walk(args.build):
         statuses += [os.path.join(root, name) for name in files if name.endswith(".status")]
     failed = []
+    known = []
     passed = 0
     for status in sorted(statuses):
         with open(status, encoding="utf-8") as handle:
             bench, run, verdict = handle.read().split()
         if verdict == "pass":
             passed += 1
+        elif verdict == "known":
+            known.append(f"{bench} {run}")
         else:
             failed.append(f"{bench} {run}")
 
     text.append("")
-    text.append(f"Runs counted: {passed} passed. Runs set aside as failed: {len(failed)}.")
+    text.append(f"Runs counted: {passed} passed. Runs set aside as failed: {len(failed)}, "
+                f"as known failures of their bench: {len(known)}.")
     text += [f"  failed: {name}" for name in failed]
+    text += [f"  known failure: {name}" for name in known]
     text.append(f"Points excluded: {len(dropped)}.")
     # The source text of each excluded line, to check the entries after the RTL has moved
     for file, line, comment, count in sorted(set(dropped)):
-        text.append(f"  {file}:{line} {comment} count {count}: {source_line(file, line)}")
+        text.append(f"  {file}:{line} {comment} count {count}: {text_of_line(file, line)}")
     for entry in exclusions:
         if not entry["used"]:
             text.append(f"  stale exclusion, matches no point: {entry['where']}")
