@@ -200,14 +200,24 @@ entries deep, in the next cycle. The engine serves the heads of the pending FIFO
 contexts are served first, round robin among them. When no express head can be served,
 the pMAC contexts and the CPU context are served round robin.
 
+The context to be served next is chosen one cycle ahead and held in a register until the
+engine takes its frame, so the choice is made from registered heads. A held pMAC or CPU
+choice is replaced as soon as an express head can be served. The context whose frame is
+taken sits out the choice in that cycle, because its next head is not visible yet, and an
+express context takes its port's pMAC context with it. Two frames of one context are
+therefore taken at least two cycles apart, while frames of different contexts can be
+taken in consecutive cycles.
+
 The engine holds one frame at a time and appends one descriptor per cycle, one for each
 admitted destination in ascending port order, the CPU port last. An append carries the
 queue ``8 * port + class``, the head cell, the stored length, the fan-out (number of
 admitted destinations), the ingress port (``NUM_PORTS`` for the CPU context), the class and
-the reason of the decision. The next frame is taken in the cycle of the last append, so a
-frame of fan-out ``n`` occupies the engine for ``n`` cycles. With the engine idle, the
-first append comes three cycles after the later of the last cell's stage B and the cycle
-in which the decision is applied, and the last cell is in the data RAM by then.
+the reason of the decision. The queue number of each append comes from a register, which
+is loaded with the next destination one cycle ahead. The next frame is taken in the cycle
+of the last append, so a frame of fan-out ``n`` occupies the engine for ``n`` cycles. With
+the engine idle, the first append comes four cycles after the later of the last cell's
+stage B and the cycle in which the decision is applied, and the last cell is in the data
+RAM by then.
 
 Frames of one context are enqueued in the order they ended. Across the two contexts of one
 port the following rule keeps each class in order.

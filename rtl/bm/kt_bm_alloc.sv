@@ -256,14 +256,35 @@ module kt_bm_alloc
   // FREE CELL COUNT
   // Counted from reset at the full size, while the lists fill, because nothing is written
   // before the initialization ends.
+  // The possible sums are formed from the register alone and the late strobes only choose
+  // one, so the grant of the free arbiter runs through no carry chain.
   logic [COUNT_W-1:0] free_cells_q;
+  logic [COUNT_W-1:0] free_cells_less;
+  logic [COUNT_W-1:0] free_cells_more;
+  logic [COUNT_W-1:0] free_cells_two_more;
+  logic [COUNT_W-1:0] free_cells_next;
+  logic [        2:0] free_steps;
+
+  assign free_cells_less     = free_cells_q - COUNT_W'(1);
+  assign free_cells_more     = free_cells_q + COUNT_W'(1);
+  assign free_cells_two_more = free_cells_q + COUNT_W'(2);
+
+  assign free_steps          = {reader_free, writer_free_go, alloc_go};
+
+  always_comb begin
+    unique case (free_steps)
+      3'b001: free_cells_next = free_cells_less;
+      3'b010, 3'b100, 3'b111: free_cells_next = free_cells_more;
+      3'b110: free_cells_next = free_cells_two_more;
+      default: free_cells_next = free_cells_q;
+    endcase
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       free_cells_q <= COUNT_W'(NUM_CELLS);
     end else if (reader_free || writer_free_go || alloc_go) begin
-      free_cells_q <= free_cells_q + COUNT_W'(reader_free) + COUNT_W'(writer_free_go) -
-          COUNT_W'(alloc_go);
+      free_cells_q <= free_cells_next;
     end
   end
 

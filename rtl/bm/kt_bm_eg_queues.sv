@@ -56,8 +56,6 @@ module kt_bm_eg_queues #(
   desc_count_t                       append_depth;
   logic                              same_queue;
   logic                              deq_refill;
-  logic                              append_head;
-  logic                              append_second;
   logic                              append_link;
   logic        [         DESC_W-1:0] ram_desc;
   desc_id_t                          ram_next;
@@ -68,11 +66,9 @@ module kt_bm_eg_queues #(
 
   // APPEND DECISION
   // The depth seen by an append leaves out a dequeue of the same queue in this cycle.
-  assign append_depth  = append_count - desc_count_t'(same_queue);
-  assign append_head   = append_valid && (append_depth == '0);
-  assign append_second = append_valid && (append_depth == desc_count_t'(1));
-  assign append_link   = append_valid && (append_depth != '0);
-  assign deq_refill    = deq_valid && (deq_count >= desc_count_t'(2));
+  assign append_depth = append_count - desc_count_t'(same_queue);
+  assign append_link  = append_valid && (append_depth != '0);
+  assign deq_refill   = deq_valid && (deq_count >= desc_count_t'(2));
 
   // FREE DESCRIPTORS
   assign new_id_take = append_valid;
@@ -134,14 +130,23 @@ module kt_bm_eg_queues #(
   end
 
   // PER-QUEUE UPDATE
+  // Every queue finds the depth an append sees from its own count, because selecting the
+  // count of the appended queue first is too slow for the head registers.
   always_ff @(posedge clk) begin
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
       logic appended;
       logic dequeued;
       logic refilled;
+      logic append_head;
+      logic append_second;
+      logic deq_second;
       appended = append_valid && (append_queue == kt_pkg::QUEUE_W'(queue));
       dequeued = deq_valid && (deq_queue == kt_pkg::QUEUE_W'(queue));
       refilled = refill_q && (refill_queue_q == kt_pkg::QUEUE_W'(queue));
+      append_head = !nonempty_q[queue] || (dequeued && (count_q[queue] == desc_count_t'(1)));
+      append_second = dequeued ? (count_q[queue] == desc_count_t'(2)) :
+          (count_q[queue] == desc_count_t'(1));
+      deq_second = count_q[queue] >= desc_count_t'(2);
 
       if (!rst_n) begin
         count_q[queue]    <= '0;
@@ -159,7 +164,7 @@ module kt_bm_eg_queues #(
 
       if (appended && append_head) begin
         head_id_q[queue] <= new_id;
-      end else if (dequeued && deq_refill) begin
+      end else if (dequeued && deq_second) begin
         head_id_q[queue] <= second_id_q[queue];
       end
 

@@ -78,6 +78,8 @@ module kt_bm_enqueue
   logic     [NUM_CTX-1:0]                 pop;
   pending_t [NUM_CTX-1:0]                 head;
   logic     [NUM_CTX-1:0]                 head_valid;
+  pending_t [NUM_CTX-1:0]                 head_q;
+  logic     [NUM_CTX-1:0]                 head_valid_q;
 
   for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_fifo
     pending_t push_entry;
@@ -117,8 +119,36 @@ module kt_bm_enqueue
       end
     end
 
-    assign head[ctx]       = entry_q[ctx][rd_q[ctx]];
-    assign head_valid[ctx] = entry_valid_q[ctx][rd_q[ctx]];
+    // The head entry is copied into a register of its own, so the context selection starts
+    // from flops and not from a read of the FIFO through its pointer.
+    logic     [PEND_W-1:0] rd_next;
+    logic                  push_next;
+    pending_t              pop_entry;
+    logic                  pop_valid;
+
+    assign rd_next   = rd_q[ctx] + PEND_W'(1);
+    assign push_next = push_valid[ctx] && (wr_q[ctx] == rd_next);
+    assign pop_entry = push_next ? push_entry : entry_q[ctx][rd_next];
+    assign pop_valid = push_next || entry_valid_q[ctx][rd_next];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        head_valid_q[ctx] <= 1'b0;
+      end else if (push_valid[ctx] || pop[ctx]) begin
+        head_valid_q[ctx] <= pop[ctx] ? pop_valid : 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (pop[ctx]) begin
+        head_q[ctx] <= pop_entry;
+      end else if (push_valid[ctx] && !head_valid_q[ctx]) begin
+        head_q[ctx] <= push_entry;
+      end
+    end
+
+    assign head[ctx]       = head_q[ctx];
+    assign head_valid[ctx] = head_valid_q[ctx];
   end
 
   // EXPRESS ORDERING RULE
@@ -146,21 +176,57 @@ module kt_bm_enqueue
   assign other_eligible[NUM_PORTS] = head_valid[NUM_CTX-1];
 
   // CONTEXT SELECTION
+  // The context to load is chosen a cycle ahead and registered, so the pop and the load of
+  // the engine start from flops. A waiting choice of a pMAC or CPU context is replaced as
+  // soon as an express head can be served.
   logic                   express_any;
   logic [ PORT_IDX_W-1:0] express_index;
   logic                   other_any;
   logic [OTHER_IDX_W-1:0] other_index;
+  logic [  CTX_IDX_W-1:0] grant_ctx;
   logic                   load;
   logic                   load_valid;
   logic [  CTX_IDX_W-1:0] load_ctx;
+  logic                   consume;
+  logic                   refresh;
+  logic [  NUM_PORTS-1:0] express_taken;
+  logic [  NUM_OTHER-1:0] other_taken;
+  logic                   sel_valid_q;
+  logic                   sel_express_q;
+  logic [  CTX_IDX_W-1:0] sel_ctx_q;
+
+  assign consume = load && sel_valid_q;
+  assign refresh = !sel_valid_q || consume || (!sel_express_q && express_any);
+
+  // The context taken in this cycle shows its next head only in the next cycle, so it is
+  // left out of this choice. An express context takes its port's pMAC context with it,
+  // because the pMAC head may be younger than the next express head of its class.
+  always_comb begin
+    express_taken = '0;
+    other_taken   = '0;
+    if (consume) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (sel_ctx_q == CTX_IDX_W'(2 * port)) begin
+          express_taken[port] = 1'b1;
+          other_taken[port]   = 1'b1;
+        end
+        if (sel_ctx_q == CTX_IDX_W'(2 * port + 1)) begin
+          other_taken[port] = 1'b1;
+        end
+      end
+      if (sel_ctx_q == CTX_IDX_W'(NUM_CTX - 1)) begin
+        other_taken[NUM_PORTS] = 1'b1;
+      end
+    end
+  end
 
   kt_bm_rr #(
       .WIDTH(NUM_PORTS)
   ) u_express_rr (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (express_eligible),
-      .advance    (load),
+      .request    (express_eligible & ~express_taken),
+      .advance    (refresh),
       .grant_valid(express_any),
       .grant_index(express_index)
   );
@@ -170,46 +236,76 @@ module kt_bm_enqueue
   ) u_other_rr (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (other_eligible),
-      .advance    (load && !express_any),
+      .request    (other_eligible & ~other_taken),
+      .advance    (refresh && !express_any),
       .grant_valid(other_any),
       .grant_index(other_index)
   );
 
-  assign load_valid = express_any || other_any;
   // Express contexts are even, pMAC contexts odd, and the CPU context is the last.
   always_comb begin
     if (express_any) begin
-      load_ctx = CTX_IDX_W'(express_index) << 1;
+      grant_ctx = CTX_IDX_W'(express_index) << 1;
     end else if (other_index == OTHER_IDX_W'(NUM_PORTS)) begin
-      load_ctx = CTX_IDX_W'(NUM_CTX - 1);
+      grant_ctx = CTX_IDX_W'(NUM_CTX - 1);
     end else begin
-      load_ctx = (CTX_IDX_W'(other_index) << 1) + CTX_IDX_W'(1);
+      grant_ctx = (CTX_IDX_W'(other_index) << 1) + CTX_IDX_W'(1);
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sel_valid_q <= 1'b0;
+    end else if (refresh) begin
+      sel_valid_q <= express_any || other_any;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (refresh) begin
+      sel_express_q <= express_any;
+      sel_ctx_q     <= grant_ctx;
+    end
+  end
+
+  assign load_valid = sel_valid_q;
+  assign load_ctx   = sel_ctx_q;
+
+  // HEAD DESTINATIONS
+  // The first destination, the others and the fan-out of every head are found beside the
+  // context selection, so a load only steers finished values into the engine.
+  logic       [NUM_CTX-1:0][  PORT_W-1:0] head_dest;
+  port_mask_t [NUM_CTX-1:0]               head_rest;
+  logic       [NUM_CTX-1:0][FANOUT_W-1:0] head_fanout;
+
+  function automatic logic [PORT_W-1:0] first_dest(input port_mask_t mask);
+    logic [PORT_W-1:0] dest;
+    dest = '0;
+    for (int index = MAX_PORTS; index >= 0; index--) begin
+      if (mask[index]) dest = PORT_W'(index);
+    end
+    return dest;
+  endfunction
+
+  for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_head
+    assign head_dest[ctx]   = first_dest(head[ctx].mask);
+    assign head_rest[ctx]   = head[ctx].mask & (head[ctx].mask - port_mask_t'(1));
+    assign head_fanout[ctx] = mask_count(head[ctx].mask);
+  end
+
   // APPEND ENGINE
+  // The destination of the next append is registered, and the remaining ones wait in a mask.
   logic                       cur_valid_q;
-  port_mask_t                 cur_mask_q;
+  logic       [   PORT_W-1:0] cur_dest_q;
+  port_mask_t                 cur_rest_q;
   logic       [CELL_ID_W-1:0] cur_head_q;
   logic       [    LEN_W-1:0] cur_len_q;
   tclass_t                    cur_tclass_q;
   reason_e                    cur_reason_q;
   logic       [ FANOUT_W-1:0] cur_fanout_q;
   logic       [   PORT_W-1:0] cur_src_q;
-  logic       [   PORT_W-1:0] cur_dest;
-  port_mask_t                 cur_rest;
 
-  always_comb begin
-    cur_dest = '0;
-    for (int dest = MAX_PORTS; dest >= 0; dest--) begin
-      if (cur_mask_q[dest]) cur_dest = PORT_W'(dest);
-    end
-    cur_rest = cur_mask_q;
-    cur_rest[cur_dest] = 1'b0;
-  end
-
-  assign load = !cur_valid_q || (cur_rest == '0);
+  assign load = !cur_valid_q || (cur_rest_q == '0);
 
   always_comb begin
     pop = '0;
@@ -219,14 +315,22 @@ module kt_bm_enqueue
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cur_valid_q <= 1'b0;
-      cur_mask_q  <= '0;
+      cur_rest_q  <= '0;
     end else if (cur_valid_q || load_valid) begin
       if (load) begin
         cur_valid_q <= load_valid;
-        cur_mask_q  <= load_valid ? head[load_ctx].mask : '0;
+        cur_rest_q  <= load_valid ? head_rest[load_ctx] : '0;
       end else begin
-        cur_mask_q <= cur_rest;
+        cur_rest_q <= cur_rest_q & (cur_rest_q - port_mask_t'(1));
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load && load_valid) begin
+      cur_dest_q <= head_dest[load_ctx];
+    end else if (!load) begin
+      cur_dest_q <= first_dest(cur_rest_q);
     end
   end
 
@@ -236,13 +340,13 @@ module kt_bm_enqueue
       cur_len_q    <= head[load_ctx].len;
       cur_tclass_q <= head[load_ctx].tclass;
       cur_reason_q <= head[load_ctx].reason;
-      cur_fanout_q <= mask_count(head[load_ctx].mask);
+      cur_fanout_q <= head_fanout[load_ctx];
       cur_src_q    <= PORT_W'(load_ctx >> 1);
     end
   end
 
   assign append_valid     = cur_valid_q;
-  assign append_queue     = {cur_dest, cur_tclass_q};
+  assign append_queue     = {cur_dest_q, cur_tclass_q};
   assign append_head_cell = cur_head_q;
   assign append_len       = cur_len_q;
   assign append_fanout    = cur_fanout_q;
