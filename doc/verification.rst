@@ -78,6 +78,13 @@ clock, since no logic uses them. Every flop of the design starts at a random val
        back-pressure and a check of the metadata beat
    * - Scoreboard
      - Matches every egress frame against the head of its model stream
+   * - Raw input
+     - XGMII words driven in place of a partner's: express frames with a chosen gap and
+       start lane, a spoiled FCS or an /E/, and frames offered in the first cycle after a
+       reset ends
+   * - Reset plans and clocks
+     - Resets held and released for exact numbers of cycles of their own clock, with a
+       hook at each release, and a receive clock that can be stopped and restarted
 
 Input frames are templates built by ``dv/tests/cases/gen_frames.py`` with scapy and kept
 as pcap files in the same folder. The harness stamps addresses and a frame number into
@@ -190,6 +197,76 @@ frame each before the traffic of the test starts.
    * - ``smoke``
      - A few unicast frames between every pair of ports, one of them express
      - Zero loss. Run at every build size.
+   * - ``reset_bursts``
+     - Six bursts of four receive resets on port 2, six of four transmit resets on port 3
+       and six of both on port 4, in mid-traffic. Each reset lasts 8 to 10 cycles and is
+       released for 1 to 12 cycles only, so every one comes before the FIFO handshake of
+       the one before has finished. A register read is posted and three short frames are
+       offered in the first cycle after every release.
+     - Every read answers OKAY, no frame is corrupted or duplicated, the ports not reset
+       count exactly what the model expects, and the reset ports and the drop counters
+       keep the bounds given under "Counter checks"
+   * - ``rx_clock_loss``
+     - Port 1's receive clock stops in an express frame that cuts an open pMAC frame and
+       comes back 20 us later. Frames are sent to the port while it is down.
+     - ``RX_CLOCK_OK`` and ``LINK_UP`` still set 450 ns after the stop and clear at
+       1.3 us, the host status and the link event follow, the cut frames are counted,
+       frames to the port are decision drops, the link and verification come back, and
+       every counter of every port equals the model
+   * - ``short_gaps``
+     - Raw express frames on port 0 with gaps of 1 to 8 octets before starts in lane 0 and
+       lane 4, after starts in either lane, two passes
+     - The shadow receiver shifts lanes as the receive front end does. Frames whose /T/
+       the front end drops before a lane-0 start are code errors, every other frame
+       arrives, and every counter equals the model
+   * - ``cpu_stream``
+     - Every port sends to a static entry that holds only the CPU, the CPU queue's port
+       threshold is 120 cells, and the CPU stalls inside a frame six times for 15 us
+     - No abort beat, ``CPU_RX_ABORTS`` and the ``CPU_RX_ABORT`` interrupt stay zero,
+       frames are whole, and every missing frame is one admission drop at the CPU
+   * - ``thresholds``
+     - Port 1 held with HOLD while frames of four cells come one at a time: class 2 at a
+       threshold of 40 cells, the port at 90 cells, the reserve 40 cells above the held
+       frames, and a port threshold of zero
+     - Refusals counted under admission and reserve, each at least the model's certain
+       count, and every missing frame counted once. ``PORT_CELLS`` and ``CLASS_CELLS``
+       lie within the model's bounds.
+   * - ``traps``
+     - Per-port trap settings (CPU, drop with both codes, forward, mixed, reset value)
+       against DAs 01-80-C2-00-00-00 to -0F, two DAs outside that range, LLDP by
+       EtherType to a group and a unicast DA, PTP untagged, tagged and to a link-local DA
+     - Destinations and CPU metadata, every ``DECISIONS`` counter, the decision drops and
+       every port and CPU port counter equal to the model
+   * - ``corners``
+     - Cuts at the egress and the ingress at every addFragSize, frames of 123 to 130
+       octets among them; HOLD raised at 20 times that sweep the end of a 1,522-octet
+       frame; a final fragment lost with the next start at four frames of different
+       frame counts
+     - A cut with the pMAC frame's /S/ in lane 0 and in lane 4 at each addFragSize on both
+       sides, HOLD both cutting a frame and meeting a final fragment that finishes, no
+       pMAC mPacket started while HOLD is set, ``MM_HOLD`` counts every rise, and every
+       other counter equals the model
+   * - ``verification``
+     - Port 1 through every verification setting: preemption off, verification disabled,
+       a silent partner with a limit of 2 and of 0, a configuration change with an
+       answering partner, the same settings written again, a new verify time, a local
+       fault, the port disabled and enabled again
+     - ``VERIFY_STATE``, ``VERIFY_STATUS``, ``PREEMPT_ACTIVE`` and ``VERIFY_ATTEMPTS`` as
+       specified, verify mPackets at the partner, and the verify event
+   * - ``port_registers``
+     - Every register of every port window after reset, all-ones and one-octet writes,
+       writes to read-only registers and undecoded offsets, then good, cut, express,
+       HOLD and raw FCS, runt, oversize and /E/ frames
+     - Reset values and masks, SLVERR with zero data where nothing decodes, the port
+       status parked and up, every counter equal to the model, link, verify and error
+       events, ``irq`` with its enable, and write 1 to clear one bit
+   * - ``host_registers``
+     - A read and a write waiting through a core reset, then every host register, the
+       enables, ``INIT_DONE``, a shadowed ``PCP_MAP`` before and after ``CFG_APPLY``,
+       CPU frames both ways and a buffer manager refusal
+     - Both accesses answered in the first cycles after the reset, reset values,
+       read-only and undecoded addresses, enable masks, a frame's class changing only at
+       ``CFG_APPLY``, the CPU port counters and interrupt bits, ``irq`` with its enable
 
 Counter checks
 --------------
@@ -238,7 +315,15 @@ there.
 
 The port counters are not compared in ``resets`` and ``link_fault``. The shadow receiver
 sees a reset or a fault at the pins, while the switch sees it through its receive FIFO,
-so the model can only bound the frames that are cut there. Every count in a test stays
+so the model can only bound the frames that are cut there. ``reset_bursts`` compares the
+ports it does not reset exactly and bounds the reset ports: their good frames lie between
+the model's certain frames and all its frames, their aborts are at most the model's, their
+FCS, runt, oversize and code errors are exact, and the frames they sent lie between those
+the partner took and those plus the frames cut on the wire and two per reset. Over all
+ports, the frames delivered and the drops counted under every reason add up to at most
+the frames counted at the receive side, and to at least that less ``TX_ABORTS`` and the
+frames cut on the wire. ``rx_clock_loss`` compares every counter exactly, because the
+switch drains its FIFO long before it declares the clock lost. Every count in a test stays
 far below 2\ :sup:`32`, so each high word reads zero and the latch is only checked with
 zero.
 
@@ -316,6 +401,34 @@ latency of 323 ns.
    * - ``smoke``
      - Pass at 2 ports with 4,096 cells, 6 ports with 16,384, 8 ports with 16,384 and 8
        ports with 4,096, and on start-state seeds 1 to 16 at the default size
+   * - ``reset_bursts``
+     - 96 resets, 96 reads (every one OKAY) and 216 frames offered at a release. Port 2
+       counted 192 good frames against 198 in the shadow receiver (40 uncertain) and 6
+       aborts against 24. 1,128 frames received, 1,056 delivered, 52 drops counted (12
+       receive errors, 19 decision, 21 drain), 20 ``TX_ABORTS``, 13 frames cut on the
+       wire. Seeds 2 and 3 pass as well.
+   * - ``rx_clock_loss``
+     - Status 0x000134F9 450 ns after the stop and 0x00001058 at 1.3 us, the link back
+       within the 1 us polling step, 4 decision drops as in the model, every counter equal
+   * - ``short_gaps``
+     - 66 frames, 16 gaps under 5 octets before a lane-4 start and 16 before a lane-0
+       start, 8 frames lost as code errors on both sides
+   * - ``cpu_stream``
+     - 6 stalls inside a frame, 21 frames refused at the CPU queue and 21 missing, no
+       abort beat
+   * - ``thresholds``
+     - 12 admission drops (11 certain in the model), 7 reserve drops (7 certain), one
+       frame in the model's margin lost, ``PORT_CELLS`` 40, 92 and 144 within the model's
+       bounds
+   * - ``traps``
+     - 27 frames trapped to the CPU, 19 dropped by a trap, every ``DECISIONS`` counter
+       equal to the model
+   * - ``corners``
+     - Cuts in both lanes at every addFragSize on both sides, 20 HOLD rises (3 cut a
+       frame, 4 met a final fragment), ``MM_HOLD`` 20, 8 mPackets dropped as final
+       fragment and next start
+   * - ``verification``, ``port_registers``, ``host_registers``
+     - Pass. After a core reset the waiting read was answered in the 6th core cycle.
 
 Cover points
 ------------
@@ -348,10 +461,37 @@ fails.
      - ``mode_changes``
    * - A reset of each domain in mid-traffic, with an access in its first cycle after
      - ``resets``
+   * - Receive and transmit resets in bursts, each before the FIFO handshake of the one
+       before has finished, with a read and a frame in the first cycle after each
+     - ``reset_bursts``
+   * - The receive clock lost in mid-frame with a pMAC frame open, and its return
+     - ``rx_clock_loss``
+   * - A /T/ dropped before a lane-0 start after a lane-4 start, and gaps under 5 octets
+       before a lane-4 start received whole
+     - ``short_gaps``
+   * - The CPU stalled inside a frame, and the CPU queue refusing frames
+     - ``cpu_stream``
+   * - A refusal by a class threshold, a port threshold, the reserve and a zero threshold
+     - ``thresholds``
+   * - Each trap action at the top, with both drop codes and the reset value
+     - ``traps``
+   * - A cut with the pMAC frame's /S/ in lane 0 and in lane 4 at each addFragSize, at the
+       egress and the ingress
+     - ``corners``
+   * - HOLD rising during a final fragment that then finishes, and HOLD cutting a frame
+     - ``corners``
+   * - A final fragment lost with the next start at four frame counts
+     - ``corners``, ``reassembly``
+   * - Verification failed at the attempt limit, restarted by a configuration change and
+       by link down, and disabled
+     - ``verification``
+   * - Every port counter but ``TX_UNDERRUNS``, ``TX_ABORTS`` and ``RX_ABORTS`` moved by a
+       frame and compared
+     - ``port_registers`` (``RX_ABORTS`` in ``rx_clock_loss``)
 
-Not measured yet: a continuation after each of the four fragment counts, the link-local
-trap, and the CPU sink stalled inside a frame (the sink drops ``tready`` on 30% of the
-cycles in ``forwarding``, so it is likely but not counted).
+Not measured yet: a continuation after each of the four fragment counts, and an express
+frame on the exact octet at which the switch's own transmit fragment reaches its minimum
+(the receive side of that case is in ``preempt_edges``).
 
 Known failures
 --------------
@@ -361,11 +501,12 @@ start-state seed from 1 to 16.
 
 What the harness does not check yet:
 
-* The CPU stream's abort beat is recognized and counted, but no test provokes an abort,
-  so ``CPU_RX_ABORTS`` is only checked at zero.
-* ``RX_OVERSIZE``, ``RX_ABORTS``, ``TX_UNDERRUNS`` and ``TX_ABORTS`` are only checked at
-  zero, because no test that compares port counters sends an oversize frame or resets a
-  domain.
-* The class thresholds (``CLASS_THRESHOLD``) and the reserve are not driven to a refusal.
+* The CPU stream's abort beat cannot be provoked through the ports. The buffer manager
+  aborts a stream only when its port goes down, and the CPU stream never does. The sink
+  recognizes the beat, and ``cpu_stream`` checks that it never comes while the CPU stalls
+  inside frames, so ``CPU_RX_ABORTS`` is only checked at zero.
+* ``TX_UNDERRUNS`` is only checked at zero. The core feeds the transmit FIFO 2.3 times
+  faster than the line takes it, so no stimulus at the ports can underrun it.
+* ``TX_ABORTS`` is only bounded, in ``reset_bursts``.
 * The latency figure is taken at word resolution on the receive side plus the lane of
   /S/, so it is exact to one octet time.

@@ -124,6 +124,18 @@ size_t FdbModel::learned_count() const {
   return count;
 }
 
+// BUFFER SETTINGS
+
+unsigned BufferConfig::port_limit(unsigned egress) const {
+  auto found = port_thresholds.find(egress);
+  return found == port_thresholds.end() ? port_threshold : found->second;
+}
+
+unsigned BufferConfig::class_limit(unsigned egress, unsigned tclass) const {
+  auto found = class_thresholds.find({egress, tclass});
+  return found == class_thresholds.end() ? class_threshold : found->second;
+}
+
 // SWITCH
 
 SwitchModel::SwitchModel(unsigned num_ports, unsigned num_cells)
@@ -133,7 +145,8 @@ SwitchModel::SwitchModel(unsigned num_ports, unsigned num_cells)
       link_(num_ports, false),
       unsure_(num_ports + 1, false),
       port_cells_(num_ports + 1, 0),
-      class_cells_(num_ports + 1) {
+      class_cells_(num_ports + 1),
+      enqueued_(num_ports + 1, 0) {
   if (num_ports < 2 || num_ports > MAX_PORTS) throw std::invalid_argument("port count");
   buffer_.reserve_cells = (2 * num_ports + 1) * MAX_FRAME_CELLS;
   for (auto& counts : class_cells_) counts.fill(0);
@@ -297,19 +310,38 @@ Decision SwitchModel::inject(const CpuControl& control, std::vector<uint8_t> oct
 void SwitchModel::enqueue(unsigned src, const Decision& decision,
                           const std::vector<uint8_t>& octets, uint64_t id, bool uncertain) {
   unsigned cells = cells_of(octets.size());
+  uint64_t margin = admission_margin_;
+
+  // A frame starts only while the free cells reach the reserve. Frames being received
+  // hold cells the model does not see, so a start near the reserve may go either way.
+  uint64_t free_cells = num_cells_ - held_cells_;
+  bool reserve_uncertain = false;
+  if (free_cells + margin < buffer_.reserve_cells) {
+    ++drops_.reserve;
+    return;
+  }
+  if (free_cells < buffer_.reserve_cells + margin) {
+    reserve_uncertain = true;
+    ++drops_.possible_reserve;
+  }
+
+  unsigned queues = 0;
+  unsigned refused = 0;
+  unsigned destinations = 0;
   for (unsigned egress = 0; egress <= num_ports_; ++egress) {
     if (!((decision.dest >> egress) & 1u)) continue;
+    ++destinations;
 
     // Admission against the thresholds, with the uncertainty of cells in flight
     uint64_t port_count = port_cells_[egress];
     uint64_t class_count = class_cells_[egress][decision.tclass];
-    uint64_t margin = admission_margin_;
-    bool certain_accept = port_count + margin < buffer_.port_threshold &&
-                          class_count + margin < buffer_.class_threshold;
-    bool certain_refuse = port_count >= buffer_.port_threshold + margin ||
-                          class_count >= buffer_.class_threshold + margin;
+    uint64_t port_limit = buffer_.port_limit(egress);
+    uint64_t class_limit = buffer_.class_limit(egress, decision.tclass);
+    bool certain_accept = port_count + margin < port_limit && class_count + margin < class_limit;
+    bool certain_refuse = port_count >= port_limit + margin || class_count >= class_limit + margin;
     if (certain_refuse) {
-      ++drops_.admission;
+      ++drops_.admission_by_port[egress];
+      ++refused;
       continue;
     }
 
@@ -320,7 +352,7 @@ void SwitchModel::enqueue(unsigned src, const Decision& decision,
     expected.reason = decision.reason;
     expected.octets = octets;
     expected.cells = cells;
-    expected.may_drop = !certain_accept || uncertain || unsure_[egress];
+    expected.may_drop = !certain_accept || uncertain || unsure_[egress] || reserve_uncertain;
     if (expected.may_drop) ++drops_.possible_admission;
     if (egress == num_ports_ && expected.may_drop) {
       ++cpu_counts_.rx_uncertain;
@@ -331,13 +363,28 @@ void SwitchModel::enqueue(unsigned src, const Decision& decision,
     }
     port_cells_[egress] += cells;
     class_cells_[egress][decision.tclass] += cells;
+    ++enqueued_[egress];
+    ++queues;
     streams_[{egress, src, decision.tclass}].push_back(std::move(expected));
+  }
+  if (refused == destinations) {
+    ++drops_.admission;
+    ++drops_.admission_frames;
+  }
+  if (queues > 0) {
+    held_[id] = {cells, queues};
+    held_cells_ += cells;
   }
 }
 
 void SwitchModel::released(unsigned egress, const Expected& frame) {
   port_cells_.at(egress) -= frame.cells;
   class_cells_.at(egress)[frame.tclass] -= frame.cells;
+  auto found = held_.find(frame.id);
+  if (found != held_.end() && --found->second.second == 0) {
+    held_cells_ -= found->second.first;
+    held_.erase(found);
+  }
 }
 
 uint64_t SwitchModel::flush(unsigned egress) {

@@ -62,6 +62,11 @@ struct BufferConfig {
   unsigned reserve_cells = 0;                // frame start needs at least this many free
   unsigned port_threshold = 0xFFFFFFFF;      // cells queued for one egress port
   unsigned class_threshold = 0xFFFFFFFF;     // cells queued for one (port, class)
+  std::map<unsigned, unsigned> port_thresholds;                      // by egress port
+  std::map<std::pair<unsigned, unsigned>, unsigned> class_thresholds;  // by (port, class)
+
+  unsigned port_limit(unsigned egress) const;
+  unsigned class_limit(unsigned egress, unsigned tclass) const;
 };
 
 // Forwarding decision of one frame.
@@ -110,6 +115,10 @@ struct DropCounts {
   uint64_t admission = 0;
   uint64_t egress_down = 0;
   uint64_t possible_admission = 0;  // frames marked may_drop
+  uint64_t reserve = 0;             // refused at the start, free cells below the reserve
+  uint64_t possible_reserve = 0;    // near the reserve, so refused or not
+  uint64_t admission_frames = 0;    // frames of which no destination was admitted
+  std::array<uint64_t, MAX_PORTS + 1> admission_by_port{};  // refused destinations by egress
 };
 
 // What the CPU port counters of the host window must show
@@ -202,6 +211,11 @@ class SwitchModel {
   const DropCounts& drops() const { return drops_; }
   const CpuPortCounts& cpu_counts() const { return cpu_counts_; }
   uint64_t queued_cells(unsigned egress) const { return port_cells_.at(egress); }
+  uint64_t queued_cells(unsigned egress, unsigned tclass) const {
+    return class_cells_.at(egress)[tclass];
+  }
+  uint64_t held_cells() const { return held_cells_; }
+  uint64_t enqueued(unsigned egress) const { return enqueued_.at(egress); }
 
   // Cells in flight that the model cannot place in time: the admission of a frame is
   // certain only when its port and class counts are this far from their thresholds.
@@ -226,6 +240,9 @@ class SwitchModel {
   DropCounts drops_;
   CpuPortCounts cpu_counts_;
   unsigned admission_margin_ = 0;
+  std::map<uint64_t, std::pair<unsigned, unsigned>> held_;  // frame number -> cells, queues
+  uint64_t held_cells_ = 0;
+  std::vector<uint64_t> enqueued_;
 };
 
 }  // namespace kt

@@ -227,6 +227,9 @@ class AxisSink {
     in_frame_ = false;
     top_->m_axis_cpu_tready = 0;
   }
+  bool in_frame() const { return in_frame_; }
+  // A core reset ends the frame on the stream without a last beat
+  void drop_partial() { in_frame_ = false; }
 
   void before_edge(uint64_t now_ps) {
     if (!(top_->m_axis_cpu_tvalid && top_->m_axis_cpu_tready)) return;

@@ -122,6 +122,17 @@ void Harness::reset_all() {
   run_ns(20);
 }
 
+void Harness::stop_rx_clock(unsigned port) {
+  scheduler_.clock(sides_.at(port)->rx_clock).stopped = true;
+}
+
+void Harness::start_rx_clock(unsigned port) {
+  Scheduler::Clock& clock = scheduler_.clock(sides_.at(port)->rx_clock);
+  if (!clock.stopped) return;
+  clock.next_rise_ps = scheduler_.now() + XGMII_PERIOD_PS;
+  clock.stopped = false;
+}
+
 void Harness::set_rx_reset(unsigned port, bool asserted) { sides_.at(port)->rx_reset = asserted; }
 void Harness::set_tx_reset(unsigned port, bool asserted) { sides_.at(port)->tx_reset = asserted; }
 
@@ -205,13 +216,64 @@ uint64_t Harness::inject(const CpuControl& control, std::vector<uint8_t> octets)
   return id;
 }
 
+// RAW RECEIVE INPUT
+
+void Harness::raw_octet(PortSide& side, uint8_t value, bool control) {
+  side.raw_partial.emplace_back(value, control);
+  if (side.raw_partial.size() < 8) return;
+  XgmiiWord word;
+  for (unsigned lane = 0; lane < 8; ++lane) {
+    word.set(lane, side.raw_partial[lane].first, side.raw_partial[lane].second);
+  }
+  side.raw_in.push_back(word);
+  side.raw_partial.clear();
+}
+
+uint64_t Harness::raw_frame(unsigned port, std::vector<uint8_t> octets, unsigned gap, int lane,
+                            uint32_t fcs_xor, int error_at) {
+  PortSide& side = *sides_.at(port);
+  uint64_t id = next_id();
+  size_t offset = octets.size() - 4;
+  octets = stamp(std::move(octets), id, offset);
+  append_check(octets, crc32_of(octets) ^ fcs_xor);
+
+  // Idle up to the gap, counted from the /T/ of the last raw frame, and a start lane
+  unsigned since_end = 1;
+  if (!side.raw_ended) {
+    raw_flush(port);
+    since_end = gap;
+  }
+  while (since_end < gap || side.raw_partial.size() % 4 != 0 ||
+         (lane >= 0 && side.raw_partial.size() % 8 != static_cast<unsigned>(lane))) {
+    raw_octet(side, XGMII_IDLE, true);
+    ++since_end;
+  }
+
+  raw_octet(side, XGMII_START, true);
+  for (unsigned index = 0; index < 6; ++index) raw_octet(side, PREAMBLE_OCTET, false);
+  raw_octet(side, SMD_E, false);
+  for (size_t index = 0; index < octets.size(); ++index) {
+    bool error = static_cast<int>(index) == error_at;
+    raw_octet(side, error ? XGMII_ERROR : octets[index], error);
+  }
+  raw_octet(side, XGMII_TERM, true);
+  side.raw_ended = true;
+  return id;
+}
+
+void Harness::raw_flush(unsigned port) {
+  PortSide& side = *sides_.at(port);
+  while (!side.raw_partial.empty()) raw_octet(side, XGMII_IDLE, true);
+  side.raw_ended = false;
+}
+
 std::vector<std::vector<uint8_t>> Harness::load_cases(const std::string& name) const {
   return read_pcap(options_.cases_dir + "/" + name);
 }
 
 bool Harness::traffic_idle() const {
   for (const auto& side : sides_) {
-    if (side->partner.tx.busy()) return false;
+    if (side->partner.tx.busy() || !side->raw_in.empty()) return false;
   }
   return cpu_in_.idle();
 }
@@ -237,6 +299,7 @@ void Harness::core_before() {
 }
 
 void Harness::core_after() {
+  if (core_reset_ && top_->core_rst_n) cpu_out_.drop_partial();
   top_->core_rst_n = !core_reset_;
   axil_.after_edge(scheduler_.clock(core_clock_).cycles);
   cpu_in_.after_edge();
@@ -249,11 +312,30 @@ void Harness::core_after() {
 
 void Harness::rx_after(unsigned port) {
   PortSide& side = *sides_[port];
+  if (!side.rx_plan.empty()) {
+    bool was_reset = side.rx_reset;
+    side.rx_reset = side.rx_plan.front().asserted;
+    if (--side.rx_plan.front().cycles == 0) side.rx_plan.pop_front();
+    if (!was_reset && side.rx_reset) {
+      side.shadow.reset();
+      ++side.rx_resets;
+    }
+    if (was_reset && !side.rx_reset && side.on_rx_release) side.on_rx_release();
+  }
   set_bits(top_->xgmii_rx_rst_n, port, 1, side.rx_reset ? 0 : 1);
 
-  // Partner transmit, through the link, onto the receive pins
+  // Partner transmit, or raw words while the partner is idle, through the link, onto
+  // the receive pins
   size_t mpackets_before = side.partner.tx.mpackets().size();
-  XgmiiWord word = side.partner.tx_step();
+  XgmiiWord word;
+  bool raw = !side.raw_in.empty() && (side.raw_first || !side.partner.tx.busy());
+  if (raw) {
+    word = side.raw_in.front();
+    side.raw_in.pop_front();
+  } else {
+    word = side.partner.tx_step();
+    ++side.partner_tx_steps;
+  }
   uint64_t delay = 0;
   if (side.in_link) {
     word = side.in_link->step(word);
@@ -261,7 +343,6 @@ void Harness::rx_after(unsigned port) {
   }
   uint64_t sample_ps = scheduler_.now() + XGMII_PERIOD_PS * (1 + delay);
   side.in_word_ps.push_back(sample_ps);
-  ++side.partner_tx_steps;
   const auto& mpackets = side.partner.tx.mpackets();
   for (size_t index = mpackets_before; index < mpackets.size(); ++index) {
     if (mpackets[index].kind != MpacketKind::Express) continue;
@@ -274,6 +355,11 @@ void Harness::rx_after(unsigned port) {
 
   // What the switch should make of it. A receive domain in reset drops its input.
   if (side.rx_reset) return;
+  shadow_step(port, word);
+}
+
+void Harness::shadow_step(unsigned port, const XgmiiWord& word) {
+  PortSide& side = *sides_[port];
   side.shadow.step(word);
   while (!side.shadow.frames().empty()) {
     frame_in(port, side.shadow.frames().front());
@@ -325,7 +411,15 @@ void Harness::tx_before(unsigned port) {
 }
 
 void Harness::tx_after(unsigned port) {
-  set_bits(top_->xgmii_tx_rst_n, port, 1, sides_[port]->tx_reset ? 0 : 1);
+  PortSide& side = *sides_[port];
+  if (!side.tx_plan.empty()) {
+    bool was_reset = side.tx_reset;
+    side.tx_reset = side.tx_plan.front().asserted;
+    if (--side.tx_plan.front().cycles == 0) side.tx_plan.pop_front();
+    if (!was_reset && side.tx_reset) ++side.tx_resets;
+    if (was_reset && !side.tx_reset && side.on_tx_release) side.on_tx_release();
+  }
+  set_bits(top_->xgmii_tx_rst_n, port, 1, side.tx_reset ? 0 : 1);
 }
 
 // SCOREBOARD
@@ -350,9 +444,11 @@ void Harness::frame_in(unsigned port, const RxFrame& frame) {
   if (good) {
     ++tally.rx_frames[frame.express];
     tally.rx_octets[frame.express] += frame.octets.size();
+    if (sides_[port]->input_uncertain) ++tally.rx_uncertain;
   }
   Decision decision = model_.receive(port, frame.octets, good, id, now_ps(),
                                      sides_[port]->input_uncertain);
+  if (good) ++decisions_[static_cast<unsigned>(decision.reason) & 15];
   if (options_.verbose) {
     std::printf("  in  port %u id %llx %zu octets %s -> mask %x class %u %s\n", port,
                 static_cast<unsigned long long>(id), frame.octets.size(), to_string(frame.status),
@@ -374,9 +470,12 @@ bool Harness::match(unsigned egress, const std::vector<uint8_t>& octets, Expecte
           }
           model_.released(egress, stream[before]);
           ++skipped_;
+          ++skipped_to_[egress];
         }
         *found = stream[index];
         model_.released(egress, stream[index]);
+        ++matched_from_[src];
+        ++matched_to_[egress];
         stream.erase(stream.begin(), stream.begin() + static_cast<long>(index) + 1);
         ++matched_;
         return true;
@@ -534,7 +633,10 @@ bool Harness::drain(uint64_t timeout_ns) {
         std::deque<Expected>& stream = model_.stream(egress, src, tclass);
         for (const Expected& frame : stream) {
           model_.released(egress, frame);
-          if (frame.may_drop) ++skipped_;
+          if (frame.may_drop) {
+            ++skipped_;
+            ++skipped_to_[egress];
+          }
         }
         stream.clear();
       }

@@ -1,6 +1,7 @@
 #pragma once
 
 #include <cstdint>
+#include <deque>
 #include <functional>
 #include <map>
 #include <memory>
@@ -41,6 +42,13 @@ struct MacTally {
   uint64_t rx_status[7] = {};   // frames by RxStatus
   uint64_t tx_frames[2] = {};   // pMAC, eMAC
   uint64_t tx_octets[2] = {};
+  uint64_t rx_uncertain = 0;    // good frames received while input_uncertain was set
+};
+
+// A reset held or released for a number of cycles of its own clock
+struct ResetStep {
+  bool asserted = true;
+  unsigned cycles = 8;
 };
 
 // One Ethernet port of the switch and the link partner on its far side.
@@ -65,6 +73,19 @@ struct PortSide {
   bool tx_reset = true;
   unsigned tx_reset_cycles = 0;
   bool tx_was_reset = false;
+  std::deque<ResetStep> rx_plan;  // cycle-exact resets, ahead of rx_reset and tx_reset
+  std::deque<ResetStep> tx_plan;
+  std::function<void()> on_rx_release;  // run as the receive reset ends, before its first word
+  std::function<void()> on_tx_release;
+  unsigned rx_resets = 0;
+  unsigned tx_resets = 0;
+
+  // words driven instead of the partner's while the partner is idle
+  std::deque<XgmiiWord> raw_in;
+  std::vector<std::pair<uint8_t, bool>> raw_partial;
+  bool raw_ended = false;
+  bool raw_first = false;  // raw words go out even in the middle of a partner frame
+
   bool input_uncertain = false;  // frames received now may be dropped by the switch
   bool output_abort_allowed = false;  // transmit reset: the frame on the wire may be cut
   uint64_t aborted_out = 0;
@@ -106,6 +127,8 @@ class Harness {
   uint64_t core_cycles() { return scheduler_.clock(core_clock_).cycles; }
   void run_ns(uint64_t ns);
   bool run_until(const std::function<bool()>& done, uint64_t timeout_ns);
+  void stop_rx_clock(unsigned port);
+  void start_rx_clock(unsigned port);
 
   // RESETS
   void reset_all();
@@ -128,6 +151,12 @@ class Harness {
   uint64_t inject(const CpuControl& control, std::vector<uint8_t> octets);
   std::vector<uint8_t> stamp(std::vector<uint8_t> octets, uint64_t id, size_t offset) const;
   uint64_t next_id() { return ID_TAG | (++last_id_ & 0xFFFFFF); }
+  // Raw receive input: an express mPacket whose /S/ is at least gap octets after the last
+  // /T/ and in lane 0 or 4 (or the lane given). raw_flush pads the last word with idle.
+  // A nonzero fcs_xor spoils the FCS, and error_at >= 0 puts /E/ on that frame octet.
+  uint64_t raw_frame(unsigned port, std::vector<uint8_t> octets, unsigned gap, int lane = -1,
+                     uint32_t fcs_xor = 0, int error_at = -1);
+  void raw_flush(unsigned port);
   std::vector<std::vector<uint8_t>> load_cases(const std::string& name) const;
   static Mac station(unsigned port, unsigned index = 0) {
     return 0x024B54000000ull | (static_cast<Mac>(port) << 8) | index;
@@ -144,6 +173,11 @@ class Harness {
   uint64_t skipped() const { return skipped_; }
   uint64_t matched() const { return matched_; }
   uint64_t cpu_received() const { return cpu_received_; }
+  uint64_t cpu_aborts() const { return cpu_aborts_; }
+  uint64_t matched_from(unsigned src) const { return matched_from_.at(src); }
+  uint64_t matched_to(unsigned egress) const { return matched_to_.at(egress); }
+  uint64_t skipped_to(unsigned egress) const { return skipped_to_.at(egress); }
+  uint64_t decisions(Reason reason) const { return decisions_[static_cast<unsigned>(reason) & 15]; }
   // Whether the last frame of a class left the port as an express frame
   bool last_express(unsigned port, unsigned tclass) const { return last_express_[port][tclass]; }
   const std::vector<LatencyRecord>& latencies() const { return latencies_; }
@@ -155,6 +189,8 @@ class Harness {
   void core_before();
   void core_after();
   void rx_after(unsigned port);
+  void shadow_step(unsigned port, const XgmiiWord& word);
+  void raw_octet(PortSide& side, uint8_t value, bool control);
   void tx_before(unsigned port);
   void tx_after(unsigned port);
   void frame_in(unsigned port, const RxFrame& frame);
@@ -193,6 +229,10 @@ class Harness {
   std::map<uint64_t, unsigned> express_in_port_;
   std::vector<LatencyRecord> latencies_;
   std::vector<CpuControl> injected_;
+  std::vector<uint64_t> matched_from_ = std::vector<uint64_t>(MAX_PORTS + 1, 0);
+  std::vector<uint64_t> matched_to_ = std::vector<uint64_t>(MAX_PORTS + 1, 0);
+  std::vector<uint64_t> skipped_to_ = std::vector<uint64_t>(MAX_PORTS + 1, 0);
+  uint64_t decisions_[16] = {};
 };
 
 }  // namespace kt
