@@ -4,19 +4,20 @@ module kt_bm_eg_queues_chk #(
     parameter int unsigned NUM_DESC = 16384,
     parameter int unsigned DESC_W = 40
 ) (
-    input logic                                         clk,
-    input logic                                         rst_n,
-    input logic                                         append_valid,
-    input logic [                  kt_pkg::QUEUE_W-1:0] append_queue,
-    input logic [                           DESC_W-1:0] append_desc,
-    input logic                                         deq_valid,
-    input logic [                  kt_pkg::QUEUE_W-1:0] deq_queue,
-    input logic [                           DESC_W-1:0] deq_desc,
-    input logic [                 $clog2(NUM_DESC)-1:0] new_id,
-    input logic [                 $clog2(NUM_DESC)-1:0] deq_id,
-    input logic [kt_pkg::NUM_CLASSES*(NUM_PORTS+1)-1:0] queue_nonempty,
-    input logic [                   $clog2(NUM_DESC):0] desc_free_count,
-    input logic                                         desc_ready
+    input logic                                                     clk,
+    input logic                                                     rst_n,
+    input logic                                                     append_valid,
+    input logic [                  kt_pkg::QUEUE_W-1:0]             append_queue,
+    input logic [                           DESC_W-1:0]             append_desc,
+    input logic                                                     deq_valid,
+    input logic [                  kt_pkg::QUEUE_W-1:0]             deq_queue,
+    input logic [                           DESC_W-1:0]             deq_desc,
+    input logic [                 $clog2(NUM_DESC)-1:0]             new_id,
+    input logic [                 $clog2(NUM_DESC)-1:0]             deq_id,
+    input logic [kt_pkg::NUM_CLASSES*(NUM_PORTS+1)-1:0]             queue_nonempty,
+    input logic [kt_pkg::NUM_CLASSES*(NUM_PORTS+1)-1:0][DESC_W-1:0] queue_head,
+    input logic [                   $clog2(NUM_DESC):0]             desc_free_count,
+    input logic                                                     desc_ready
 );
 
   localparam int unsigned NUM_QUEUES = kt_pkg::NUM_CLASSES * (NUM_PORTS + 1);
@@ -36,6 +37,8 @@ module kt_bm_eg_queues_chk #(
   int unsigned              model_id    [NUM_QUEUES] [$];
   logic        [DESC_W-1:0] model_desc  [NUM_QUEUES] [$];
   bit                       live        [  NUM_DESC];
+  int unsigned              model_size  [NUM_QUEUES];
+  logic        [DESC_W-1:0] model_head  [NUM_QUEUES];
   logic                     order_ok;
   logic                     content_ok;
   logic                     id_live;
@@ -73,6 +76,47 @@ module kt_bm_eg_queues_chk #(
         model_id[append_index].push_back(int'(new_id));
         model_desc[append_index].push_back(append_desc);
         live[new_id] <= 1'b1;
+      end
+    end
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      model_size[queue] <= model_id[queue].size();
+      model_head[queue] <= (model_desc[queue].size() != 0) ? model_desc[queue][0] : '0;
+    end
+  end
+
+  // OCCUPANCY
+  // A dequeue from a queue of two or more refills the head in the next cycle, and the queue
+  // reads empty while it does. The model block copies the size and head of every queue into
+  // plain arrays, because the simulator does not wake a combinational block when the
+  // contents of a queue change.
+  logic                            refill_q;
+  logic        [QUEUE_INDEX_W-1:0] refill_index_q;
+  int unsigned                     held_total;
+  logic                            empty_ok;
+  logic                            nonempty_ok;
+  logic                            head_ok;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      refill_q   <= 1'b0;
+      held_total <= 0;
+    end else begin
+      refill_q   <= deq_valid && (model_size[deq_index] >= 2);
+      held_total <= held_total + (append_valid ? 1 : 0) - (deq_valid ? 1 : 0);
+    end
+    refill_index_q <= deq_index;
+  end
+
+  always_comb begin
+    empty_ok    = 1'b1;
+    nonempty_ok = 1'b1;
+    head_ok     = 1'b1;
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      if (model_size[queue] == 0) begin
+        empty_ok = empty_ok && !queue_nonempty[queue];
+      end else if (!(refill_q && (refill_index_q == QUEUE_INDEX_W'(queue)))) begin
+        nonempty_ok = nonempty_ok && queue_nonempty[queue];
+        head_ok     = head_ok && (queue_head[queue] == model_head[queue]);
       end
     end
   end
@@ -115,6 +159,23 @@ module kt_bm_eg_queues_chk #(
       NUM_DESC
   ) + 1)'(NUM_DESC));
 
+  a_empty_reads_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) empty_ok)
+  else $error("an empty queue reads non-empty");
+
+  a_held_reads_nonempty :
+  assert property (@(posedge clk) disable iff (!rst_n) nonempty_ok)
+  else $error("a queue holding descriptors reads empty outside its refill cycle");
+
+  a_head_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n) head_ok)
+  else $error("a queue head is not its oldest descriptor");
+
+  a_free_count_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_ready |-> (int'(desc_free_count) == NUM_DESC - held_total))
+  else $error("free count %0d with %0d descriptors queued", desc_free_count, held_total);
+
 endmodule
 
 bind kt_bm_eg_queues kt_bm_eg_queues_chk #(
@@ -133,6 +194,7 @@ bind kt_bm_eg_queues kt_bm_eg_queues_chk #(
     .new_id         (new_id),
     .deq_id         (head_id_q[deq_index]),
     .queue_nonempty (queue_nonempty),
+    .queue_head     (queue_head),
     .desc_free_count(desc_free_count),
     .desc_ready     (desc_ready)
 );
