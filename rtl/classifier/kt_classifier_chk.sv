@@ -14,6 +14,8 @@ module kt_classifier_chk
     input port_mask_t                            decision_dest,
     input reason_e                               decision_reason,
     input logic       [             NUM_CTX-1:0] record_overflow,
+    input logic       [             NUM_CTX-1:0] end_valid,
+    input logic       [             NUM_CTX-1:0] open,
     input logic       [$clog2(SA_QUEUE_DEPTH):0] sa_fill,
     input logic                                  sa_push,
     input logic                                  req_valid,
@@ -56,6 +58,74 @@ module kt_classifier_chk
         expected_seq[decision_ctx]
     );
 
+  // STARTS AND PROGRESS
+  // A context has started as many frames as have ended, plus one while a frame is open.
+  // Every frame must have its decision within the bound of the header word, so within it
+  // of the frame's end at the latest. The oldest waiting end is copied out of its queue,
+  // because the simulator does not wake a combinational block when a queue changes.
+  localparam int unsigned PORT_BOUND = 4 * NUM_CTX + 20;  // 2 cycles for each of 2 grants a context
+  localparam int unsigned CPU_BOUND = 8 * NUM_CTX + 20;  // 2 cycles for each of 4 grants a context
+
+  longint unsigned               cycle;
+  int unsigned                   ended       [NUM_CTX];
+  int unsigned                   decided     [NUM_CTX];
+  longint unsigned               end_time    [NUM_CTX] [$];  // ended and not yet decided
+  logic            [NUM_CTX-1:0] waiting;
+  longint unsigned               oldest_end  [NUM_CTX];
+  logic            [NUM_CTX-1:0] has_start;
+  logic            [NUM_CTX-1:0] on_time;
+  logic            [NUM_CTX-1:0] decided_now;
+
+  always_comb begin
+    decided_now = '0;
+    for (int index = 0; index < NUM_CTX; index++) begin
+      if (decision_valid && 32'(decision_ctx) == index) decided_now[index] = 1'b1;
+      has_start[index] = decided[index] < ended[index] + (open[index] ? 1 : 0);
+      on_time[index] = !waiting[index] ||
+          (cycle - oldest_end[index] <= ((index == NUM_CTX - 1) ? CPU_BOUND : PORT_BOUND));
+    end
+  end
+
+  always @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      cycle <= 0;
+      for (int index = 0; index < NUM_CTX; index++) begin
+        ended[index]   <= 0;
+        decided[index] <= 0;
+        end_time[index].delete();
+      end
+    end else begin
+      cycle <= cycle + 1;
+      for (int index = 0; index < NUM_CTX; index++) begin
+        if (decided_now[index] && decided[index] < ended[index]) begin
+          void'(end_time[index].pop_front());
+        end
+        if (end_valid[index] && ended[index] >= decided[index] + (decided_now[index] ? 1 : 0)) begin
+          end_time[index].push_back(cycle);
+        end
+        if (end_valid[index]) ended[index] <= ended[index] + 1;
+        if (decided_now[index]) decided[index] <= decided[index] + 1;
+      end
+    end
+    for (int index = 0; index < NUM_CTX; index++) begin
+      waiting[index]    <= end_time[index].size() != 0;
+      oldest_end[index] <= (end_time[index].size() != 0) ? end_time[index][0] : 0;
+    end
+  end
+
+  assert property (decision_valid && 32'(decision_ctx) < NUM_CTX |-> has_start[decision_ctx])
+  else $error("context %0d decision without a frame start", decision_ctx);
+
+  for (genvar index = 0; index < NUM_CTX; index++) begin : g_progress
+    assert property (on_time[index])
+    else
+      $error(
+          "context %0d frame without its decision %0d cycles after its end",
+          index,
+          (index == NUM_CTX - 1) ? CPU_BOUND : PORT_BOUND
+      );
+  end
+
   // DECISION CONTENTS
   port_mask_t ingress_bit;
 
@@ -97,6 +167,8 @@ bind kt_classifier kt_classifier_chk #(
     .decision_dest  (decision.dest),
     .decision_reason(decision.reason),
     .record_overflow(record_overflow),
+    .end_valid      (end_valid),
+    .open           (open),
     .sa_fill        (u_learn.fill),
     .sa_push        (sa_push),
     .req_valid      (fdb.req_valid),
