@@ -100,7 +100,9 @@ Nothing is started while ``tx_enable`` is low or ``send_remote_fault`` is high. 
 already started is always finished. ``hold`` is registered before use, so a pick made in
 the first cycle in which ``hold`` is high still goes ahead, and no pMAC frame or
 continuation is picked from the next cycle on. A pick issues its header one cycle later, so
-a pMAC frame can start in the cycle after ``hold`` rises. This register stage is part of
+a pMAC frame can start in the cycle after ``hold`` rises. While the transmit FIFO is full
+the whole pipeline waits, so a header can be issued later than one cycle after its pick,
+and a pick is never undone by ``hold`` once made. This register stage is part of
 HOLD's own timing and counts in the guard band that a gate schedule places before an
 express window.
 
