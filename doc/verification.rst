@@ -228,7 +228,8 @@ frame each before the traffic of the test starts.
      - Port 1 held with HOLD while frames of four cells come one at a time: class 2 at a
        threshold of 40 cells, the port at 90 cells, the reserve 40 cells above the held
        frames, and a port threshold of zero
-     - Refusals counted under admission and reserve, each at least the model's certain
+     - A threshold written without ``CFG_APPLY`` refuses nothing. Refusals counted under
+       admission and reserve, each at least the model's certain
        count, and every missing frame counted once. ``PORT_CELLS`` and ``CLASS_CELLS``
        lie within the model's bounds.
    * - ``traps``
@@ -248,11 +249,12 @@ frame each before the traffic of the test starts.
        other counter equals the model
    * - ``verification``
      - Port 1 through every verification setting: preemption off, verification disabled,
-       a silent partner with a limit of 2 and of 0, a configuration change with an
-       answering partner, the same settings written again, a new verify time, a local
-       fault, the port disabled and enabled again
+       a silent partner with a limit of 3 and of 0, a response after the failure, a
+       configuration change with an answering partner, the same settings written again, a
+       new verify time, a local fault, the port disabled and enabled again
      - ``VERIFY_STATE``, ``VERIFY_STATUS``, ``PREEMPT_ACTIVE`` and ``VERIFY_ATTEMPTS`` as
-       specified, verify mPackets at the partner, and the verify event
+       specified, verify mPackets at the partner one verify time apart (within a
+       transmit word and two core cycles), and the verify event
    * - ``port_registers``
      - Every register of every port window after reset, all-ones and one-octet writes,
        writes to read-only registers and undecoded offsets, then good, cut, express,

@@ -1635,6 +1635,13 @@ bool test_thresholds(Harness& h) {
   expect_value(h, "PORT_THRESHOLD reset", h.read(KT_WINDOW_BM + KT_BM_PORT_THRESHOLD(dest)), cells);
   expect_value(h, "CLASS_THRESHOLD reset", h.read(KT_WINDOW_BM + KT_BM_CLASS_THRESHOLD(dest, 2)),
                cells);
+  // A shadowed threshold written without CFG_APPLY changes nothing
+  h.write(KT_WINDOW_BM + KT_BM_PORT_THRESHOLD(dest), 0);
+  expect_value(h, "PORT_THRESHOLD shadow", h.read(KT_WINDOW_BM + KT_BM_PORT_THRESHOLD(dest)), 0);
+  h.send(0, ethernet(Harness::station(dest), Harness::station(0), ETHERTYPE_TEST, 100, 2), false);
+  h.drain(50000);
+  h.write(KT_WINDOW_BM + KT_BM_PORT_THRESHOLD(dest), cells);
+
   h.write(KT_WINDOW_SCHED + KT_SCHED_MM_CTL(dest), KT_SCHED_MM_CTL_HOLD);
   h.run_ns(500);
 
@@ -2049,8 +2056,9 @@ bool test_verification(Harness& h) {
 
   // A silent partner: failed after the attempt limit
   side.partner.set_answer_verify(false);
-  h.write(port_reg(port, KT_PORT_VERIFY_LIMIT), 2);
+  h.write(port_reg(port, KT_PORT_VERIFY_LIMIT), 3);
   uint64_t verifies = partner_verifies();
+  uint64_t first_word = side.partner.rx.word_count();
   h.write(ctrl, KT_PORT_CTRL_PORT_ENABLE | KT_PORT_CTRL_PREEMPT_ENABLE);
   watch(1000);
   value = status();
@@ -2059,11 +2067,38 @@ bool test_verification(Harness& h) {
   if (!wait_verdict(KT_PORT_VERIFY_STATUS_FAILED, 30000)) h.error("verification did not fail");
   value = status();
   expect_value(h, "VERIFY_STATE after failing", state_of(value), KT_PORT_VERIFY_STATE_FAIL);
-  expect_value(h, "VERIFY_ATTEMPTS after failing", attempts(), 2);
+  expect_value(h, "VERIFY_ATTEMPTS after failing", attempts(), 3);
   h.run_ns(3000);
-  expect_value(h, "verify mPackets at the partner", partner_verifies() - verifies, 2);
+  expect_value(h, "verify mPackets at the partner", partner_verifies() - verifies, 3);
   expect_value(h, "PREEMPT_ACTIVE after failing", status() & KT_PORT_STATUS_PREEMPT_ACTIVE, 0);
   if (!verify_events()) h.error("no verify event for the failure");
+
+  // One attempt lasts VERIFY_TIME ticks of TICK_PRESCALE + 1 core cycles and up to two
+  // cycles more. The verify mPackets leave an idle port, so they keep that spacing to
+  // within a transmit word.
+  std::vector<uint64_t> verify_ps;
+  for (const RxEvent& event : side.partner.rx.events()) {
+    if (event.kind == RxEventKind::Verify && event.word >= first_word) {
+      verify_ps.push_back(side.out_word_ps.at(event.word));
+    }
+  }
+  const uint64_t attempt_ps = VERIFY_TIME * 36 * CORE_PERIOD_PS;
+  for (size_t index = 1; index < verify_ps.size(); ++index) {
+    uint64_t spacing = verify_ps[index] - verify_ps[index - 1];
+    std::printf("verification: verify mPackets %.1f ns apart, %.1f ns expected\n",
+                static_cast<double>(spacing) / 1000, static_cast<double>(attempt_ps) / 1000);
+    if (spacing + XGMII_PERIOD_PS < attempt_ps ||
+        spacing > attempt_ps + XGMII_PERIOD_PS + 2 * CORE_PERIOD_PS) {
+      h.error("verify mPackets not one verify time apart");
+    }
+  }
+  if (verify_ps.size() != 3) h.error("the partner did not see three verify mPackets");
+
+  // A response after the failure is ignored
+  side.partner.tx.request_response();
+  h.run_ns(2000);
+  expect_value(h, "VERIFY_STATUS after a late response", verdict_of(status()),
+               KT_PORT_VERIFY_STATUS_FAILED);
 
   // A limit of 0 acts as 1
   h.write(port_reg(port, KT_PORT_VERIFY_LIMIT), 0);
