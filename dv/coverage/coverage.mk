@@ -39,7 +39,7 @@ coverage: $(addprefix coverage-,$(COV_SUITES))
 	@$(COV_REPORT) && echo "RESULT PASS coverage" || { echo "RESULT FAIL coverage"; exit 1; }
 
 coverage-report:
-	$(COV_REPORT)
+	@$(COV_REPORT)
 
 coverage-annotate:
 	verilator_coverage --annotate $(COV_BUILD)/annotated --annotate-min 1 $(COV_BUILD)/merged.dat
