@@ -259,24 +259,36 @@ module kt_bm_writer
 
   assign free_any = |slot_free_ready;
 
-  logic                free_accepted;
-  logic                free_list_bypass;
-  logic [FANOUT_W-1:0] free_fanout;
-  logic                free_has_cell_d;
-  logic [FANOUT_W-1:0] free_unreserve_d;
-  logic                free_request_d;
-  logic                free_valid_q;
-  logic [  SLOT_W-1:0] free_slot_q;
+  logic [FRAME_SLOTS-1:0] slot_has_cell;
+  logic                   free_accepted;
+  logic [   FANOUT_W-1:0] free_fanout;
+  logic                   free_has_cell_d;
+  logic [   FANOUT_W-1:0] free_unreserve_d;
+  logic                   free_request_d;
+  logic                   free_valid_q;
+  logic [     SLOT_W-1:0] free_slot_q;
 
   assign free_accepted = slot_decided_q[free_slot] && (slot_mask_q[free_slot] != '0);
-  assign free_has_cell_d = slot_freed_q[free_slot] < slot_alloc_q[free_slot];
+  assign free_has_cell_d = slot_has_cell[free_slot];
   assign free_fanout = mask_count(slot_mask_q[free_slot]);
   assign free_unreserve_d = (free_accepted && slot_freed_q[free_slot] == '0) ? free_fanout : '0;
   assign free_request_d = free_any && (free_has_cell_d || (free_unreserve_d != '0));
-  assign free_list_bypass = list_write_q && (list_slot_q == free_slot) &&
-      (list_index_q == slot_freed_q[free_slot]);
-  assign free_cell_d = free_list_bypass ? list_cell :
-      slot_list_q[free_slot][slot_freed_q[free_slot]];
+
+  // Every slot's next cell to free is picked from registers beside the slot choice, so the
+  // late slot number only steers four finished cells.
+  logic [FRAME_SLOTS-1:0][CELL_ID_W-1:0] slot_free_cell;
+
+  always_comb begin
+    for (int slot = 0; slot < FRAME_SLOTS; slot++) begin
+      logic bypass;
+      slot_has_cell[slot] = slot_freed_q[slot] < slot_alloc_q[slot];
+      bypass = list_write_q && (list_slot_q == SLOT_W'(slot)) &&
+          (list_index_q == slot_freed_q[slot]);
+      slot_free_cell[slot] = bypass ? list_cell : slot_list_q[slot][slot_freed_q[slot]];
+    end
+  end
+
+  assign free_cell_d = slot_free_cell[free_slot];
 
   // The request to the free arbiter is registered and pauses for a cycle after each grant,
   // so the arbiter never sees a cell that was just granted.
