@@ -240,7 +240,8 @@ frame each before the traffic of the test starts.
        every port and CPU port counter equal to the model
    * - ``corners``
      - Cuts at the egress and the ingress at every addFragSize, frames of 123 to 130
-       octets among them; HOLD raised at 20 times that sweep the end of a 1,522-octet
+       octets among them, and at the ingress express frames on the exact octet at which
+       the open fragment reaches its minimum; HOLD raised at 20 times that sweep the end of a 1,522-octet
        frame; a final fragment lost with the next start at four frames of different
        frame counts
      - A cut with the pMAC frame's /S/ in lane 0 and in lane 4 at each addFragSize on both
@@ -446,7 +447,7 @@ fails.
    * - Frames cut at the egress with preemption active
      - ``line_rate_preempt``, ``latency``
    * - An express frame on the exact octet at which the open fragment reaches its minimum
-     - ``preempt_edges``
+     - ``preempt_edges``, and at each addFragSize in ``corners``
    * - Every rise of HOLD counted in ``MM_HOLD``
      - ``preempt_edges``
    * - Each fault kind of the fault link applied, and a reassembly discarded

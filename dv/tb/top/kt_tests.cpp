@@ -1850,7 +1850,8 @@ bool test_traps(Harness& h) {
 // CORNER CASES OF PREEMPTION
 
 // Cuts with the pMAC frame's /S/ in lane 0 and lane 4 at every addFragSize, at the
-// switch's transmitter and receiver; HOLD rising at a sweep of times around the end of a
+// switch's transmitter and receiver, and express frames on the exact octet at which the
+// partner's fragment reaches its minimum; HOLD rising at a sweep of times around the end of a
 // frame; and the final fragment of a frame lost together with the next start, for every
 // frame count.
 bool test_corners(Harness& h) {
@@ -1874,6 +1875,7 @@ bool test_corners(Harness& h) {
   // Cut lanes by addFragSize
   unsigned tx_cover[4][2] = {};
   unsigned rx_cover[4][2] = {};
+  unsigned exact[4] = {};
   for (unsigned add = 0; add < 4; ++add) {
     h.write(port_reg(dest, KT_PORT_FRAG_SIZE), add);
     out.pins.set_add_frag_size(add);
@@ -1897,6 +1899,21 @@ bool test_corners(Harness& h) {
                ready);
       }
       express_between(h, rx_port, rx_dest, 16, 500 + 37 * add + 11 * round, 300);
+
+      // Express frames on the exact octet at which the partner's open fragment reaches
+      // its minimum
+      MmTransmitter& partner = in.partner.tx;
+      uint64_t last_cut = UINT64_MAX;
+      for (uint64_t elapsed = 0; elapsed < 40000 && partner.busy(); elapsed += 20) {
+        uint64_t cut = partner.first_cut_octet();
+        if (cut != UINT64_MAX && cut != last_cut && cut > partner.octet_time() + 8) {
+          last_cut = cut;
+          h.send(rx_port, addressed(express, Harness::station(rx_dest), Harness::station(rx_port)),
+                 true, cut);
+          ++exact[add];
+        }
+        h.run_ns(20);
+      }
       h.drain(400000);
       const auto& records = out.pins.mpackets();
       for (size_t index = pins_from; index < records.size(); ++index) {
@@ -1914,8 +1931,12 @@ bool test_corners(Harness& h) {
       partner_from = sent.size();
     }
     std::printf("preemption corners: addFragSize %u, cuts with /S/ in lane 0 and 4: transmit %u "
-                "and %u, receive %u and %u\n",
-                add, tx_cover[add][0], tx_cover[add][1], rx_cover[add][0], rx_cover[add][1]);
+                "and %u, receive %u and %u, %u express frames at the minimum fragment\n",
+                add, tx_cover[add][0], tx_cover[add][1], rx_cover[add][0], rx_cover[add][1],
+                exact[add]);
+    if (exact[add] == 0) {
+      h.error("no express frame met the minimum fragment at addFragSize " + std::to_string(add));
+    }
     for (unsigned lane = 0; lane < 2; ++lane) {
       if (tx_cover[add][lane] == 0 || rx_cover[add][lane] == 0) {
         h.error("no cut with /S/ in lane " + std::to_string(4 * lane) + " at addFragSize " +
