@@ -1,0 +1,41 @@
+[tasks]
+bmc
+cpu_burst
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 24
+cpu_burst: mode bmc
+cpu_burst: depth 14
+cover: mode cover
+cover: depth 24
+
+[engines]
+bmc: abc bmc3
+cpu_burst: abc bmc3
+cover: smtbmc boolector
+
+[script]
+bmc: read_slang --top kt_fv_classifier kt_pkg.sv kt_frame_if.sv kt_decision_if.sv kt_fdb_if.sv kt_reg_if.sv kt_classifier_pkg.sv kt_classifier_context.sv kt_classifier_decide.sv kt_classifier_learn.sv kt_classifier_regs.sv kt_classifier.sv kt_fv_classifier.sv
+cpu_burst: read_slang -G CPU_GAP=1 --top kt_fv_classifier kt_pkg.sv kt_frame_if.sv kt_decision_if.sv kt_fdb_if.sv kt_reg_if.sv kt_classifier_pkg.sv kt_classifier_context.sv kt_classifier_decide.sv kt_classifier_learn.sv kt_classifier_regs.sv kt_classifier.sv kt_fv_classifier.sv
+cover: read_slang --top kt_fv_classifier kt_pkg.sv kt_frame_if.sv kt_decision_if.sv kt_fdb_if.sv kt_reg_if.sv kt_classifier_pkg.sv kt_classifier_context.sv kt_classifier_decide.sv kt_classifier_learn.sv kt_classifier_regs.sv kt_classifier.sv kt_fv_classifier.sv
+prep -top kt_fv_classifier
+memory_map
+cutpoint w:u_classifier.pvid w:u_classifier.default_pcp w:u_classifier.pcp_map w:u_classifier.trap w:u_classifier.learn_enable
+prep -top kt_fv_classifier
+
+[files]
+rtl/common/kt_pkg.sv
+rtl/common/kt_frame_if.sv
+rtl/common/kt_decision_if.sv
+rtl/common/kt_fdb_if.sv
+rtl/common/kt_reg_if.sv
+rtl/classifier/kt_classifier_pkg.sv
+rtl/classifier/kt_classifier_context.sv
+rtl/classifier/kt_classifier_decide.sv
+rtl/classifier/kt_classifier_learn.sv
+rtl/classifier/kt_classifier_regs.sv
+rtl/classifier/kt_classifier.sv
+dv/formal/classifier/kt_fv_classifier.sv
+
