@@ -9,7 +9,7 @@ one: depth 20
 two: mode bmc
 two: depth 12
 cover: mode cover
-cover: depth 16
+cover: depth 20
 
 [engines]
 one: abc bmc3

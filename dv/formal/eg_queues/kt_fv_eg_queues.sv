@@ -95,27 +95,36 @@ module kt_fv_eg_queues #(
   end
 
   // ENVIRONMENT
-  // The harness alone relies on an initial value, to place reset in the first cycle.
+  // The harness alone relies on an initial value, to place reset in the first cycle. The
+  // simulator holds reset over two edges, because a concurrent assertion is disabled by the
+  // present reset value but samples the values from before the edge.
   /* verilator lint_off PROCASSINIT */  // formal harness, the initial value is the start state
-  logic first_q = 1'b1;
+`ifdef KT_FV_SIM
+  logic [1:0] start_q = 2'b11;
+`else
+  logic [1:0] start_q = 2'b01;
+`endif
   /* verilator lint_on PROCASSINIT */
+  logic first_q;
+
+  assign first_q = start_q[0];
 
   always_ff @(posedge clk) begin
-    first_q <= 1'b0;
+    start_q <= start_q >> 1;
   end
 
 `ifdef KT_FV_ONE_QUEUE
   always_comb begin
-    assume (!append_pick);
-    assume (!deq_pick);
+    assume final (!append_pick);
+    assume final (!deq_pick);
   end
 `endif
 
   always_comb begin
     if (first_q) begin
-      assume (!rst_n);
+      assume final (!rst_n);
     end else begin
-      assume (rst_n);
+      assume final (rst_n);
     end
   end
 
@@ -124,30 +133,60 @@ module kt_fv_eg_queues #(
     if (!first_q) begin
       // order, no loss and no duplicate
       if (deq_valid) begin
-        assert (deq_desc == dequeued_q[deq_pick]);
+        assert final (deq_desc == dequeued_q[deq_pick]);
       end
 
       // occupancy seen by the scheduler
       for (int queue = 0; queue < NUM_TRACKED; queue++) begin
         if (held[queue] == '0) begin
-          assert (!queue_nonempty[queue]);
+          assert final (!queue_nonempty[queue]);
         end else if (!refill_q[queue]) begin
-          assert (queue_nonempty[queue]);
-          assert (queue_head[queue] == dequeued_q[queue]);
+          assert final (queue_nonempty[queue]);
+          assert final (queue_head[queue] == dequeued_q[queue]);
         end
       end
       for (int queue = NUM_TRACKED; queue < NUM_QUEUES; queue++) begin
-        assert (!queue_nonempty[queue]);
+        assert final (!queue_nonempty[queue]);
       end
 
       // no descriptor leaks
-      assert (held[0] <= seq_t'(NUM_DESC));
-      assert (held[1] <= seq_t'(NUM_DESC));
+      assert final (held[0] <= seq_t'(NUM_DESC));
+      assert final (held[1] <= seq_t'(NUM_DESC));
       if (desc_ready) begin
-        assert (desc_free_count == (DESC_ID_W + 1)'(seq_t'(NUM_DESC) - held[0] - held[1]));
+        assert final (desc_free_count == (DESC_ID_W + 1)'(seq_t'(NUM_DESC) - held[0] - held[1]));
       end
     end
   end
+
+`ifdef KT_FV_SIM
+  // SIMULATION TWINS
+  // The properties above as concurrent assertions, which the simulator runs.
+  a_deq_order :
+  assert property (@(posedge clk) disable iff (first_q) deq_valid |-> deq_desc == dequeued_q[deq_pick]);
+
+  for (genvar queue = 0; queue < NUM_TRACKED; queue++) begin : g_tracked
+    a_empty :
+    assert property (@(posedge clk) disable iff (first_q) held[queue] == '0 |-> !queue_nonempty[queue]);
+
+    a_nonempty :
+    assert property (@(posedge clk) disable iff (first_q)
+        held[queue] != '0 && !refill_q[queue] |-> queue_nonempty[queue]);
+
+    a_head :
+    assert property (@(posedge clk) disable iff (first_q)
+        held[queue] != '0 && !refill_q[queue] |-> queue_head[queue] == dequeued_q[queue]);
+
+    a_held_range :
+    assert property (@(posedge clk) disable iff (first_q) held[queue] <= seq_t'(NUM_DESC));
+  end
+
+  a_untracked_empty :
+  assert property (@(posedge clk) disable iff (first_q) queue_nonempty[NUM_QUEUES-1:NUM_TRACKED] == '0);
+
+  a_free_count :
+  assert property (@(posedge clk) disable iff (first_q)
+      desc_ready |-> desc_free_count == (DESC_ID_W + 1)'(seq_t'(NUM_DESC) - held[0] - held[1]));
+`endif
 
   // COVERAGE
   always_ff @(posedge clk) begin
@@ -155,6 +194,8 @@ module kt_fv_eg_queues #(
       cover (deq_valid && append_valid && (deq_pick == append_pick) && (held[deq_pick] == 1));
       cover (deq_valid && append_valid && (deq_pick == append_pick) && (held[deq_pick] == 2));
       cover (desc_free_count == '0);
+      cover (u_queues.u_free.ring_data_valid_q);
+      cover (append_valid && (append_pick == 1'b0) && (appended_q[0] == seq_t'(2 * NUM_DESC)));
     end
   end
 

@@ -50,10 +50,10 @@ module kt_fv_eg_refcount #(
 
   always_comb begin
     if (rst_n && read_request) begin
-      assume ((read_fanout != '0) && (read_fanout <= count_t'(MAX_FANOUT)));
-      assume (!retiring_q[read_cell]);
+      assume final ((read_fanout != '0) && (read_fanout <= count_t'(MAX_FANOUT)));
+      assume final (!retiring_q[read_cell]);
       if (reads_q[read_cell] != '0) begin
-        assume (read_fanout == fanout_q[read_cell]);
+        assume final (read_fanout == fanout_q[read_cell]);
       end
     end
   end
@@ -85,20 +85,29 @@ module kt_fv_eg_refcount #(
   end
 
   // ENVIRONMENT
-  // The harness alone relies on an initial value, to place reset in the first cycle.
+  // The harness alone relies on an initial value, to place reset in the first cycle. The
+  // simulator holds reset over two edges, because a concurrent assertion is disabled by the
+  // present reset value but samples the values from before the edge.
   /* verilator lint_off PROCASSINIT */  // formal harness, the initial value is the start state
-  logic first_q = 1'b1;
+`ifdef KT_FV_SIM
+  logic [1:0] start_q = 2'b11;
+`else
+  logic [1:0] start_q = 2'b01;
+`endif
   /* verilator lint_on PROCASSINIT */
+  logic first_q;
+
+  assign first_q = start_q[0];
 
   always_ff @(posedge clk) begin
-    first_q <= 1'b0;
+    start_q <= start_q >> 1;
   end
 
   always_comb begin
     if (first_q) begin
-      assume (!rst_n);
+      assume final (!rst_n);
     end else begin
-      assume (rst_n);
+      assume final (rst_n);
     end
   end
 
@@ -106,13 +115,24 @@ module kt_fv_eg_refcount #(
   // Exactly one free per frame, two cycles after its last read, and never another.
   always_comb begin
     if (!first_q) begin
-      assert (free_valid == expect2_q);
+      assert final (free_valid == expect2_q);
       if (free_valid) begin
-        assert (free_cell == expect2_cell_q);
-        assert (retiring_q[free_cell]);
+        assert final (free_cell == expect2_cell_q);
+        assert final (retiring_q[free_cell]);
       end
     end
   end
+
+`ifdef KT_FV_SIM
+  // SIMULATION TWINS
+  // The properties above as concurrent assertions, which the simulator runs.
+  a_free_when_expected :
+  assert property (@(posedge clk) disable iff (first_q) free_valid == expect2_q);
+
+  a_free_cell :
+  assert property (@(posedge clk) disable iff (first_q)
+      free_valid |-> free_cell == expect2_cell_q && retiring_q[free_cell]);
+`endif
 
   // COVERAGE
   always_ff @(posedge clk) begin

@@ -98,19 +98,29 @@ module kt_fv_egress_sched (
   end
 
   // ENVIRONMENT
+  // The harness alone relies on an initial value, to place reset in the first cycle. The
+  // simulator holds reset over two edges, because a concurrent assertion is disabled by the
+  // present reset value but samples the values from before the edge.
   /* verilator lint_off PROCASSINIT */  // formal harness, the initial value is the start state
-  logic first_q = 1'b1;
+`ifdef KT_FV_SIM
+  logic [1:0] start_q = 2'b11;
+`else
+  logic [1:0] start_q = 2'b01;
+`endif
   /* verilator lint_on PROCASSINIT */
+  logic first_q;
+
+  assign first_q = start_q[0];
 
   always_ff @(posedge clk) begin
-    first_q <= 1'b0;
+    start_q <= start_q >> 1;
   end
 
   always_comb begin
     if (first_q) begin
-      assume (!rst_n);
+      assume final (!rst_n);
     end else begin
-      assume (rst_n);
+      assume final (rst_n);
     end
   end
 
@@ -119,14 +129,31 @@ module kt_fv_egress_sched (
   // frame of that class out.
   always_comb begin
     if (!first_q && sched.deq_valid) begin
-      assert (sched.deq_queue < QUEUE_W'(2) || sched.deq_queue == QUEUE_W'(8) ||
+      assert final (sched.deq_queue < QUEUE_W'(2) || sched.deq_queue == QUEUE_W'(8) ||
               sched.deq_queue == QUEUE_W'(9));
       if (deq_stream < 2) begin
-        assert (!outstanding_class[deq_stream^1][deq_class]);
+        assert final (!outstanding_class[deq_stream^1][deq_class]);
       end
-      assert (out_count_q[0] <= count_t'(MODEL_DEPTH));
+      assert final (out_count_q[0] <= count_t'(MODEL_DEPTH));
     end
   end
+
+`ifdef KT_FV_SIM
+  // SIMULATION TWINS
+  // The properties above as concurrent assertions, which the simulator runs.
+  a_own_queues :
+  assert property (@(posedge clk) disable iff (first_q)
+      sched.deq_valid |-> sched.deq_queue < QUEUE_W'(2) || sched.deq_queue == QUEUE_W'(8) ||
+      sched.deq_queue == QUEUE_W'(9));
+
+  a_sibling_clear :
+  assert property (@(posedge clk) disable iff (first_q)
+      sched.deq_valid && deq_stream < 2 |-> !outstanding_class[deq_stream^1][deq_class]);
+
+  a_model_depth :
+  assert property (@(posedge clk) disable iff (first_q)
+      sched.deq_valid |-> out_count_q[0] <= count_t'(MODEL_DEPTH));
+`endif
 
   // COVERAGE
   // A class served by the preemptable stream and later by the express stream shows that
