@@ -10,10 +10,13 @@ FORMAL_TASKS_async_fifo := start reset cover
 FORMAL_TASKS_eg_refcount := prove cover
 FORMAL_TASKS_egress_sched := bmc cover
 FORMAL_PROOFS := eg_queues async_fifo eg_refcount egress_sched
+FORMAL_TASKS_classifier := bmc cpu_burst cover
+FORMAL_PROOFS += classifier
 
 # Proofs that fail on the current design, listed in the README's known issues. They still
 # run, and their failure is reported without failing the target.
 FORMAL_KNOWN_FAIL := formal-async_fifo-reset
+FORMAL_KNOWN_FAIL += formal-classifier-cpu_burst
 
 # formal_task(proof, task)
 define formal_task
@@ -39,5 +42,48 @@ FORMAL_TARGETS :=
 $(foreach proof,$(FORMAL_PROOFS),$(foreach task,$(FORMAL_TASKS_$(proof)), \
 	$(eval $(call formal_task,$(proof),$(task)))))
 
+# SIMULATION OF THE HARNESSES
+# Each harness runs in the simulator under a seeded random driver that keeps its input rules,
+# with its immediate assertions, their concurrent twins and the unit's bound checker.
+FORMAL_SIM_SEEDS := 1 2 3 4 5 6 7 8
+FORMAL_SIM_CYCLES := 20000
+FORMAL_SIM_PROOFS := eg_queues eg_refcount egress_sched classifier
+FORMAL_SIM_FILES_eg_queues := rtl/common/kt_pkg.sv rtl/common/kt_ram_1r1w.sv \
+	rtl/bm/kt_bm_eg_desc_free.sv rtl/bm/kt_bm_eg_queues.sv rtl/bm/kt_bm_eg_queues_chk.sv
+FORMAL_SIM_FILES_eg_refcount := rtl/common/kt_pkg.sv rtl/common/kt_ram_1r1w.sv \
+	rtl/bm/kt_bm_eg_refcount.sv rtl/bm/kt_bm_eg_refcount_chk.sv
+FORMAL_SIM_FILES_egress_sched := rtl/common/kt_pkg.sv rtl/common/kt_sched_if.sv \
+	rtl/common/kt_mm_if.sv rtl/common/kt_reg_if.sv rtl/sched/kt_egress_sched_frames.sv \
+	rtl/sched/kt_egress_sched_regs.sv rtl/sched/kt_egress_sched.sv rtl/sched/kt_egress_sched_chk.sv
+FORMAL_SIM_FILES_classifier = $(shell cat rtl/classifier/kt_classifier.f) \
+	rtl/classifier/kt_classifier_chk.sv
+
+# formal_sim(proof): one log per seed. A run passes only when the simulator exits cleanly
+# and the driver has reached its last cycle.
+define formal_sim
+FORMAL_SIM_TARGETS += formal-sim-$(1)
+.PHONY: formal-sim-$(1)
+formal-sim-$(1):
+	@mkdir -p $(FORMAL_BUILD)/sim_$(1)
+	@failed=0; \
+	for seed in $(FORMAL_SIM_SEEDS); do \
+		log=$(FORMAL_BUILD)/sim_$(1)/seed$$$$seed.log; \
+		if $(call SIM_RUN,kt_fv_$(1)_sim,$(FORMAL_SIM_FILES_$(1)) \
+				$(FORMAL_DIR)/$(1)/kt_fv_$(1).sv $(FORMAL_DIR)/$(1)/kt_fv_$(1)_sim.sv,KT_FV_SIM, \
+				+seed=$$$$seed +cycles=$(FORMAL_SIM_CYCLES),$$$$seed) > $$$$log 2>&1 && \
+				grep -q '^TEST PASSED' $$$$log; then \
+			echo "PASS: formal_sim_$(1)_seed$$$$seed"; \
+		else \
+			echo "FAIL: formal_sim_$(1)_seed$$$$seed"; \
+			tail -n 12 $$$$log | sed 's/^/    /'; \
+			failed=1; \
+		fi; \
+	done; \
+	if [ $$$$failed -eq 0 ]; then echo "RESULT PASS $$@"; else echo "RESULT FAIL $$@"; exit 1; fi
+endef
+
+FORMAL_SIM_TARGETS :=
+$(foreach proof,$(FORMAL_SIM_PROOFS),$(eval $(call formal_sim,$(proof))))
+
 .PHONY: formal
-formal: $(FORMAL_TARGETS)
+formal: $(FORMAL_TARGETS) $(FORMAL_SIM_TARGETS)
