@@ -2,21 +2,49 @@ Formal proofs
 =============
 
 We prove with SymbiYosys, at small sizes, the properties that random simulation reaches
-least often: the order of queued items, that nothing is lost or duplicated, and that a
-shared resource is released exactly once. Each proof is a harness module in its own folder
-of ``dv/formal`` that instantiates the unit, drives its inputs from free variables under
-the unit's input rules, and states the properties as immediate assertions. The same
-properties are written as concurrent SVA in the unit's checker module, which the simulator
-runs. ``make formal`` runs every task (``formal-<proof>-<task>``) and writes the logs and
+least often: the order of queued items, that nothing is lost or duplicated, that a shared
+resource is released exactly once, and that the classifier gives every frame start exactly
+one decision. Each proof is a harness module in its own folder of ``dv/formal`` that
+instantiates the unit, drives its inputs from free variables under the unit's input rules,
+and states the properties as immediate assertions. They are deferred assertions
+(``assert final``), which the proof reads like any immediate assertion and the simulator
+checks only on settled values. ``make formal`` runs every task (``formal-<proof>-<task>``)
+and every harness simulation (``formal-sim-<proof>``), and writes the logs and
 counterexample traces to ``build/formal``.
 
 Data is abstracted by numbering. A harness writes the running number of each word or
 descriptor as its data, so a word that is reordered, lost or delivered twice changes the
 number seen at the output. The units never look at the data, so one numbering covers every
-data pattern.
+data pattern. The classifier does look at a few header fields, and its harness builds each
+word from free choices of those fields only.
 
-A bounded task (``bmc``) states its depth in clock cycles of the harness. A full proof
-(``prove``) holds for every reachable state. A task that ends undecided fails.
+A bounded task (``bmc``) states its depth in clock cycles of the harness, with reset in
+step 0. A full proof (``prove``) holds for every reachable state. A task that ends undecided
+fails. A ``cover`` task shows that the input rules leave the named cases reachable within
+the stated depth.
+
+Simulation of the same properties
+---------------------------------
+
+Every proved property also runs in the simulator, in up to three places.
+
+- The harness itself runs in the simulator (``formal-sim-<proof>``), eight seeds of 20,000
+  cycles each. A seeded random driver (``kt_fv_<proof>_sim``) keeps the same input rules,
+  and stands in for a cut point by forcing the cut signal to random values. The run has
+  the harness's immediate assertions and assumptions, a concurrent twin of every immediate
+  assertion (compiled under ``KT_FV_SIM``), and the unit's bound checker. It fails on any
+  assertion or assumption, and passes only when the driver reaches its last cycle.
+- Where a property can be stated on the unit's own ports, the unit's bound checker
+  (``*_chk.sv``) states it as concurrent SVA. The unit and top-level tests run these
+  checkers in the simulator's Verilator-compatible mode (``make test``).
+- The Verilator coverage builds (``make coverage``, outside CI) compile the same checkers,
+  for the top level, the classifier and the buffer manager with the scheduler.
+
+The simulation of a harness holds reset for two cycles where the proof holds it for one,
+because a concurrent assertion is disabled by the present reset value but samples the
+values from before the clock edge. The driver of the scheduler harness also keeps two rules
+of the real neighbours that the proof leaves free (a queue reads empty and a stream stops
+wanting only after a dequeue of its own), because the bound checker asserts them.
 
 Results
 -------
@@ -35,25 +63,61 @@ Results
      - bounded
      - 20
      - pass
-     - 147 s
+     - 101 s
    * - ``formal-eg_queues-two``
      - descriptor queues, 2 queues, 4 descriptors
      - bounded
      - 12
      - pass
-     - 17 s
+     - 9 s
+   * - ``formal-eg_queues-cover``
+     - descriptor queues, 2 queues, 4 descriptors
+     - cover
+     - 20
+     - 5 of 5 reached by step 11
+     - 4 s
    * - ``formal-eg_refcount-prove``
      - reference counts, 4 cells, fan-out 1 to 3
      - full proof
      - none
      - pass
-     - 36 s
+     - 4 s
+   * - ``formal-eg_refcount-cover``
+     - reference counts, 4 cells, fan-out 1 to 3
+     - cover
+     - 16
+     - 2 of 2 reached by step 10
+     - 2 s
    * - ``formal-egress_sched-bmc``
      - egress scheduler, 1 port, classes 0 and 1
      - bounded
      - 22
      - pass
-     - 72 s
+     - 42 s
+   * - ``formal-egress_sched-cover``
+     - egress scheduler, 1 port, classes 0 and 1
+     - cover
+     - 12
+     - 3 of 3 reached by step 8
+     - 3 s
+   * - ``formal-classifier-bmc``
+     - classifier, 2 ports (5 contexts)
+     - bounded
+     - 24
+     - pass
+     - 67 s
+   * - ``formal-classifier-cpu_burst``
+     - classifier, 2 ports, a CPU start in every cycle
+     - bounded
+     - 14
+     - fail at step 5, known failure
+     - 22 s
+   * - ``formal-classifier-cover``
+     - classifier, 2 ports (5 contexts)
+     - cover
+     - 24
+     - 6 of 6 reached by step 21
+     - 48 s
    * - ``formal-async_fifo-start``
      - clock-crossing FIFO, depth 8, reset only at start
      - bounded
@@ -66,12 +130,35 @@ Results
      - 40
      - fail at step 29
      - 88 s
+   * - ``formal-sim-eg_queues``
+     - descriptor queue harness in the simulator
+     - simulation
+     - 8 seeds of 20,000 cycles
+     - pass
+     - 3 s
+   * - ``formal-sim-eg_refcount``
+     - reference count harness in the simulator
+     - simulation
+     - 8 seeds of 20,000 cycles
+     - pass
+     - 2 s
+   * - ``formal-sim-egress_sched``
+     - scheduler harness in the simulator
+     - simulation
+     - 8 seeds of 20,000 cycles
+     - pass
+     - 2 s
+   * - ``formal-sim-classifier``
+     - classifier harness in the simulator
+     - simulation
+     - 8 seeds of 20,000 cycles
+     - pass
+     - 5 s
 
-Each proof also has a ``cover`` task that reaches the corner cases named below, which
-shows that the input rules leave them reachable. The cover tasks take 3 s (queues), 5 s
-(reference counts), 5 s (scheduler) and 96 s (FIFO). The run times were taken with all
-ten tasks in parallel (``make -j8 formal``, 2.8 minutes in all) on an 8-core machine that
-was running other jobs.
+The run times of the proofs were taken with two tasks at a time (``make -j2``, 165 s for
+all of the proofs above but the FIFO's) on an 8-core machine that was running other jobs,
+and the simulations alone. With every task in parallel on 8 cores, ``make formal`` takes
+about as long as its longest task. The clock-crossing FIFO has no harness simulation yet.
 
 Descriptor queues
 -----------------
@@ -87,26 +174,39 @@ numbers its appends, and the number is the descriptor's contents.
    :header-rows: 1
 
    * - Property
-     - Simulation checker
+     - Twin in the harness
+     - Bound checker ``kt_bm_eg_queues_chk``
    * - A dequeue returns exactly the oldest number of its queue not yet dequeued (order, no
        loss, no duplicate).
-     - ``a_deq_order``, ``a_deq_content`` and ``a_deq_once`` in ``kt_bm_eg_queues_chk``
-   * - ``queue_nonempty`` is clear for an empty queue and set for a non-empty one, except in
-       the cycle after a dequeue from a queue of two or more, while the head is refilled.
-     - ``a_deq_nonempty`` covers the scheduler's side only
+     - ``a_deq_order``
+     - ``a_deq_order``, ``a_deq_content``, ``a_deq_once``
+   * - ``queue_nonempty`` is clear for an empty queue.
+     - ``a_empty``
+     - ``a_empty_reads_empty``
+   * - ``queue_nonempty`` is set for a non-empty queue, except in the cycle after a dequeue
+       from a queue of two or more, while the head is refilled.
+     - ``a_nonempty``
+     - ``a_held_reads_nonempty``
    * - ``queue_head`` equals the oldest number whenever ``queue_nonempty`` may be set.
-     - none
+     - ``a_head``
+     - ``a_head_oldest``
    * - Untracked queues stay empty.
-     - none
-   * - ``desc_free_count`` equals 4 minus the descriptors held by both queues (no leak).
-     - ``a_free_count_range`` checks the range only
+     - ``a_untracked_empty``
+     - ``a_empty_reads_empty``, for every queue
+   * - ``desc_free_count`` equals 4 minus the descriptors held by both queues (no leak), and
+       no queue holds more than 4.
+     - ``a_free_count``, ``a_held_range``
+     - ``a_free_count_exact``, ``a_free_count_range``
 
-The cover task reaches the same-cycle append and dequeue on a queue of one and of two
-descriptors (the design review's DR-1), and a full pool. With the refill taking the next
-descriptor from the RAM at a queue depth of two, which reads the stale link of DR-1, the
-``two`` task fails at step 8. A full proof with the PDR engine
-did not converge within five minutes at either size, so both tasks are bounded. We have
-not shown by a cover that depth 20 reaches the RAM ring of the pool.
+The pool is ready in step 2, so the ``one`` task at depth 20 covers 18 cycles of appends
+and dequeues on one queue. That allows up to 18 appends, enough to hand out every
+descriptor number four times. The ``two`` task at depth 12 covers 10 cycles on both queues. The
+cover task reaches, within the shorter of the two depths, the same-cycle append and
+dequeue on a queue of one descriptor (step 4) and of two (step 5, the design review's
+DR-1), a full pool (step 7), a number coming back from the RAM ring of the pool (step 8),
+and the ninth append to queue 0, which takes a number on its third round (step 11). When the
+proof was written, a full proof with the PDR engine did not converge within five minutes
+at either size, so both tasks are bounded.
 
 Left out: queue numbers past the tracked ones, more than 4 descriptors, and the
 scheduler's own choice of queue. The harness never dequeues in the refill cycle of the same
@@ -119,25 +219,27 @@ The harness (``kt_fv_eg_refcount``) gives ``kt_bm_eg_refcount`` 4 cells and fan-
 to 3. A cell belongs to one frame from its first read until it is freed. Every read of the
 frame carries the frame's fan-out, and the cell is not read again after its last read
 until its free has been seen. Reads wait for ``ready``, so the count RAM clear is part of
-the proof.
+the proof. The bound checker asserts these two input rules (``a_read_same_fanout``,
+``a_no_read_retiring``), so the tests also show that the buffer manager keeps them.
 
 .. list-table::
    :header-rows: 1
 
    * - Property
-     - Simulation checker
+     - Twin in the harness
+     - Bound checker ``kt_bm_eg_refcount_chk``
    * - ``free_valid`` is asserted exactly two cycles after the read that completes a
        frame's fan-out, and at no other time (freed once, never early, never late).
-     - ``a_no_double_free`` in ``kt_bm_eg_cells_chk`` checks double frees at the egress
-       half, and ``a_count_within_fanout`` in ``kt_bm_eg_refcount_chk`` the count range
+     - ``a_free_when_expected``
+     - ``a_free_on_last_read``, with ``a_count_within_fanout`` on the count
    * - ``free_cell`` is the cell of that read, and the cell was owned by a frame.
-     - ``a_no_double_free`` in ``kt_bm_eg_cells_chk``
+     - ``a_free_cell``
+     - ``a_free_cell``
 
-The cover task reaches a read of the cell that is in the count stage, which takes the
-count from the bypass register, and a free at the highest fan-out. Without the bypass the
-proof fails at step 8. Left out: fan-outs of 4
-and more and more than 4 cells. The count is 4 bits wide, so wider fan-outs only use more
-of the same adder.
+The proof is full. The cover task reaches a read of the cell that is in the count stage,
+which takes the count from the bypass register (step 7), and a free at the highest fan-out
+(step 10). Left out: fan-outs of 4 and more and more than 4 cells. The count is 4 bits
+wide, so wider fan-outs only use more of the same adder.
 
 Egress scheduler
 ----------------
@@ -148,24 +250,141 @@ express stream 0, the preemptable stream 1 and the CPU stream 2. The register bl
 free at every cycle, which includes every change that a configuration apply can make. The
 ``queue_nonempty`` bits of classes 0 and 1 and every ``stream_want`` bit are free. A
 ``frame_done`` is given only to a stream that has a frame out. The harness keeps the
-classes of the frames out of each stream in dequeue order.
+classes of the frames out of each stream in dequeue order, up to 8 a stream.
 
 .. list-table::
    :header-rows: 1
 
    * - Property
-     - Simulation checker
+     - Twin in the harness
+     - Bound checker ``kt_egress_sched_chk``
    * - A dequeue of a port queue by one stream happens only while the other stream of the
        port has no frame of that class out, a cut frame included (the design review's DR-4).
-     - none in ``kt_egress_sched_chk``, whose ``a_class_order`` checks the order within one
-       stream
+     - ``a_sibling_clear``
+     - ``a_class_order``
    * - Only the queues of classes 0 and 1 of the port and of the CPU are dequeued.
-     - ``a_deq_nonempty`` and ``a_deq_own_port`` in ``kt_egress_sched_chk``
+     - ``a_own_queues``
+     - ``a_deq_nonempty`` and ``a_deq_own_port``, for every queue
+   * - No stream has more than 8 frames out (the harness's own record).
+     - ``a_model_depth``
+     - none
 
-The cover task reaches a class dequeued by the preemptable stream and later by the express
-stream, so a marking change is exercised. A full proof with PDR did not converge within
-four minutes. Left out: more ports, the classes 2 to 7, ``HOLD`` and the queue length
-inputs, and the register path that changes the marking.
+A dequeue is registered behind the pick, and a stream or queue dequeued in the two cycles
+before is not picked again, so at depth 22 each stream can take up to 7 frames. The cover
+task reaches a class dequeued by the preemptable stream and later by the express stream
+(step 8), so a marking change with a frame out is inside the depth with 14 cycles to spare.
+When the proof was written, a full proof with PDR did not converge within four minutes.
+Left out: more ports, the
+classes 2 to 7, ``HOLD`` and the queue length inputs, and the register path that changes
+the marking.
+
+Classifier decision order
+-------------------------
+
+The harness (``kt_fv_classifier``) runs the whole ``kt_classifier`` with 2 ports, so 5
+contexts: express and pMAC of ports 0 and 1 and the CPU context 4. It is the smallest
+size at which the contexts of two ports and the CPU meet in the arbiter. The design
+review's DR-2 asks for exactly one decision per frame start, a drop for a frame that ends
+before its header is complete, and the per-context sequence tag.
+
+The frame sources follow the word stream rules of ``kt_frame_if``. A word outside a frame
+starts one, a frame ends on any word, and every word but the last carries 8 octets. The
+starts of one port, on either of its contexts, are at least 8 cycles apart, and those of
+the CPU at least 9. Eight core cycles are about 28 octet times on the wire, the preamble,
+8 frame octets and the average gap of 12, and nine cycles is the CPU rate that the
+classifier's record depths are designed for. Each word is built from free choices of the
+fields the classifier compares: a link-local DA, the SA group bit, the EtherType or TPID
+at octets 12 and 13 (IPv4, 0x8100, LLDP or PTP) and the type behind a tag. Length, status,
+the CPU control beat and ``port_up`` are free. Every lookup is answered exactly
+``FDB_LOOKUP_LATENCY`` cycles later with its tag, and hit, entry and age are free. The
+settings (trap actions, learning, VLAN and PCP map) are cut points, free at every cycle.
+
+The harness keeps its own record of each context. It counts the octets of every frame,
+marks the frame ready when 14 octets are in (18 when octets 12 and 13 are 0x8100) or when
+it ends first, which makes it short, and keeps per start number whether it was short.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Twin in the harness
+     - Bound checker ``kt_classifier_chk``
+   * - Every decision names one of the 5 contexts.
+     - ``a_decision_ctx``
+     - the context range assertion
+   * - A decision comes only for a started frame whose header is complete or that has
+       ended (no decision without a start).
+     - ``a_has_start``
+     - decision without a frame start, counted from frame ends and the open frame
+   * - The decisions of a context come in start order, and each carries the start's number
+       modulo 16 as its tag.
+     - ``a_start_order``
+     - the sequence tag assertion
+   * - A frame that ended before its header was complete gets ``RSN_DROP_SHORT``, and no
+       other frame does.
+     - ``a_short_drop``
+     - none, the checker does not see the header
+   * - No header record is lost on a full record queue, which would leave its frame
+       without a decision.
+     - ``a_record_kept``
+     - the record overflow assertion
+   * - At most 8 frames of a context wait for their decision.
+     - ``a_pending``
+     - none
+   * - The decision comes within 40 cycles of the word that completed the header or ended
+       the frame on a port context, and within 60 on the CPU context (no frame is left
+       without a decision).
+     - ``a_progress``
+     - within ``4(2P+1)+20`` and ``8(2P+1)+20`` cycles of the frame's end (72 and 124 at
+       6 ports)
+
+The bounds are those of the classifier's description: 2 cycles for each grant a record can
+wait for, 2 records a port context and 4 on the CPU context times 5 contexts, plus 20.
+
+The ``bmc`` task is bounded at depth 24. Frames start from step 1, each port pair starts at
+most 3 frames in 24 steps (steps 1, 9 and 17) and the CPU 3 (steps 1, 10 and 19). The first
+decision can leave at step 13 and the second of a context at step 21, so the depth holds up
+to 2 decisions on every one of the five contexts, while all of them compete in the
+arbiter, and the third frame of each port pair up to its record. The ``cover`` task
+reaches all five record queues waiting at once and a full record queue of a port context
+(step 11), a short frame's drop decision on a port context and on the CPU context
+(step 13), the arbiter paused by the SA queue (step 17) and the second decision of a
+context (step 21). The progress bounds are longer than the depth, so
+the bounded proof cannot fail them, and they are checked in simulation only, by the
+harness's twin and by the bound checker. A full proof with PDR did not converge within six
+minutes, and each step past depth 24 adds about half a minute, so the depth is kept at
+what CI can afford.
+
+Left out: more than 2 ports, port starts closer than 8 cycles (a burst of runts of a few
+octets), the contents of a decision beyond its reason, the learn path beyond the SA
+queue's pause of the arbiter, and a reset during traffic.
+
+CPU bursts
+----------
+
+The ``cpu_burst`` task runs the same harness with a CPU start allowed in every cycle. The
+CPU port produces this when software sends control beats with ``tlast``, each of which is
+injected as an empty runt frame. The task fails at step 5 and is listed as a known
+failure.
+
+#. The CPU context starts and ends a frame in each of steps 1 to 5, and each writes a
+   header record.
+#. The pMAC contexts of ports 0 and 1 have records waiting too, and the arbiter grants
+   them first, in steps 3 and 4. The CPU's first record is granted in step 5.
+#. The fifth record finds the queue of 4 full in step 5 and is lost (``RECORD_OVERFLOW``),
+   because a pop in the same cycle does not make room.
+
+Expected: every CPU frame gets its decision. Observed: the fifth frame never gets one.
+The buffer manager takes decisions in start order, so from then on each CPU frame is
+given the decision made for the frame after it, which is the failure that DR-2 rules
+out. The buffer manager's sequence
+check would stop a simulation there, but the hardware has no such check. With CPU starts
+2 cycles apart (a control beat and one data beat, the shortest CPU frame with data) a
+bounded run of depth 20 passed, which we did not add to CI. A likely fix is to pace the
+CPU port's frame starts to the rate the record queue is sized for, for example by holding
+``s_axis_cpu_tready`` low for a few cycles after a frame of one beat.
+
+The trace is ``build/formal/classifier_cpu_burst/engine_0/trace.vcd``.
 
 Clock-crossing FIFO
 -------------------
