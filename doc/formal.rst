@@ -352,8 +352,8 @@ reaches all five record queues waiting at once and a full record queue of a port
 context (step 21). The progress bounds are longer than the depth, so
 the bounded proof cannot fail them, and they are checked in simulation only, by the
 harness's twin and by the bound checker. A full proof with PDR did not converge within six
-minutes, and each step past depth 24 adds about half a minute, so the depth is kept at
-what CI can afford.
+minutes, and a bounded run slows sharply past depth 24 (step 25 alone took 160 s), so the
+depth is kept at what CI can afford.
 
 Left out: more than 2 ports, port starts closer than 8 cycles (a burst of runts of a few
 octets), the contents of a decision beyond its reason, the learn path beyond the SA
