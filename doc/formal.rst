@@ -351,7 +351,10 @@ reaches all five record queues waiting at once and a full record queue of a port
 (step 13), the arbiter paused by the SA queue (step 17) and the second decision of a
 context (step 21). The progress bounds are longer than the depth, so
 the bounded proof cannot fail them, and they are checked in simulation only, by the
-harness's twin and by the bound checker. A full proof with PDR did not converge within six
+harness's twin and by the bound checker. In the harness simulation no frame waited more
+than 13 cycles for its decision (seeds 1 and 2, measured once), because the input rules
+leave the arbiter idle most of the time, so the bounds are not tested near their limits
+there either. A full proof with PDR did not converge within six
 minutes, and a bounded run slows sharply past depth 24 (step 25 alone took 160 s), so the
 depth is kept at what CI can afford.
 
