@@ -241,6 +241,11 @@ Receive tests
    * - ``rx_disable_mid_frame``
      - ``rx_enable`` low for 200 receive cycles in the middle of an express frame, as
        for a receive reset
+   * - ``reset_bursts_core``, ``reset_bursts_rx``
+     - resets of one domain of 1 to 12 cycles, two to four in a row 1 to 40 core cycles
+       apart, while express and cut pMAC frames arrive, so many come before the FIFO
+       handshake of the one before has finished. Every good frame is a sent one, and
+       frames sent after the bursts all arrive good.
    * - ``short_gap_after_lane0_start``, ``short_gap_after_lane4_start``
      - pairs of mPackets, the first starting in lane 0 or 4, the second in lane 0 or 4
        after a gap of 1 to 5 octets, express pairs and a fragment with its continuation.
@@ -366,6 +371,9 @@ Transmit tests
      - HOLD pulses with preemption off and on, a pMAC frame offered under each. The
        frame waits for HOLD to fall either way, and only the pulses with preemption on
        give a HOLD event, one cycle after the rise.
+   * - ``reset_bursts_core``, ``reset_bursts_xgmii``
+     - resets of one domain as in the receive test of that name, under traffic on both
+       streams. Frames offered once ``tx_ready`` is high again are sent whole.
    * - ``underrun_express_400``, ``_404``, ``underrun_pmac_600``
      - the third cell of a frame held back 300 core cycles. One word with /E/ in lane 0,
        /T/ in lane 1 and idle after, one underrun event within 10 core cycles of that

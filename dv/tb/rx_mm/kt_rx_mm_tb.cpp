@@ -146,14 +146,14 @@ class Bench {
   void play(const std::vector<XgmiiWord>& words) { input_.insert(input_.end(), words.begin(), words.end()); }
   // Replaces the input with these words from the first receive cycle after the reset ends.
   void play_after_reset(const std::vector<XgmiiWord>& words) { after_reset_ = words; }
-  void reset_core() { core_reset_left_ = RESET_CYCLES; }
+  void reset_core(unsigned cycles = RESET_CYCLES) { core_reset_left_ = cycles; }
   void set_rx_enable(bool enable) { top_->rx_enable = enable; }
   // rx_enable low, with the model told of the input stop at once
   void stop_input(bool stop) {
     top_->rx_enable = !stop;
     if (stop) model_.reset();
   }
-  void reset_rx() { rx_reset_left_ = RESET_CYCLES; }
+  void reset_rx(unsigned cycles = RESET_CYCLES) { rx_reset_left_ = cycles; }
   bool in_reset() const { return core_reset_left_ || rx_reset_left_; }
   bool rx_ready() const { return top_->rx_ready; }
   bool local_fault() const { return top_->local_fault; }
@@ -1662,6 +1662,67 @@ void test_stop_pmac(bool mid_fragment) {
   bench.report();
 }
 
+// Resets of one domain of 1 to 12 cycles, two to four in a row 1 to 40 core cycles apart,
+// while express and cut pMAC frames arrive, so that many come before the FIFO handshake
+// of the one before has finished. Every good frame is a sent one, in order, frames sent
+// after the bursts all arrive good, and the FIFO checkers stay silent throughout.
+void test_reset_bursts(bool core) {
+  std::string name = core ? "reset_bursts_core" : "reset_bursts_rx";
+  std::mt19937 random(core ? 41 : 42);
+  Stimulus during;
+  during.tx.set_preempt_active(true);
+  std::vector<uint64_t> express_order;
+  std::vector<uint64_t> pmac_order;
+  for (unsigned index = 0; index < 40; ++index) {
+    pmac_order.push_back(during.preemptable(64 + random() % 1000));
+    express_order.push_back(during.express(64 + random() % 300, during.tx.octet_time() + random() % 2000));
+    for (unsigned step = 0; step < 40; ++step) during.step();
+  }
+  during.finish();
+
+  Bench bench(name);
+  bench.play(during.words);
+  unsigned resets = 0;
+  while (bench.words_waiting() > 200) {
+    bench.run_core(50 + random() % 300);
+    unsigned count = 2 + random() % 3;
+    for (unsigned pulse = 0; pulse < count; ++pulse) {
+      unsigned length = 1 + random() % 12;
+      if (core) {
+        bench.reset_core(length);
+      } else {
+        bench.reset_rx(length);
+      }
+      ++resets;
+      bench.run_core(1 + random() % 40);
+    }
+  }
+  bench.run_until([&] { return bench.words_waiting() == 0 && !bench.in_reset() && bench.rx_ready(); }, 1000000);
+  bench.run_core(400);
+
+  Stimulus after;
+  after.next_id = 1000;
+  after.tx.set_preempt_active(true);
+  std::vector<uint64_t> required;
+  for (unsigned index = 0; index < 4; ++index) {
+    uint64_t pmac = after.preemptable(700);
+    pmac_order.push_back(pmac);
+    required.push_back(pmac);
+    after.step(30);
+    uint64_t express = after.express(100);
+    express_order.push_back(express);
+    required.push_back(express);
+  }
+  after.finish();
+  bench.play(after.words);
+  bench.drain();
+  std::map<uint64_t, Frame> sent = during.sent;
+  sent.insert(after.sent.begin(), after.sent.end());
+  bench.check_sent(sent, express_order, pmac_order, required);
+  std::printf("  %u resets, %zu frames received\n", resets, bench.frames().size());
+  bench.report();
+}
+
 // The final fragment of a pMAC frame lost with the SMD-S mPacket after it, where that next
 // frame is cut, and where it is whole in one mPacket so that the frame after it starts.
 void test_drop_final_and_next_start_variant(bool next_whole, uint64_t pmac_frame) {
@@ -1749,6 +1810,8 @@ std::vector<Test> tests(bool sweep) {
       {"reset_rx_frame_in_fifo", [] { test_reset(ResetKind::RxFrameInFifo); }},
       {"reset_core_mid_frame", [] { test_reset(ResetKind::CoreMidFrame); }},
       {"rx_disable_mid_frame", [] { test_reset(ResetKind::DisableMidFrame); }},
+      {"reset_bursts_core", [] { test_reset_bursts(true); }},
+      {"reset_bursts_rx", [] { test_reset_bursts(false); }},
       {"short_gap_after_lane0_start", [] { test_short_gap(0); }},
       {"short_gap_after_lane4_start", [] { test_short_gap(4); }},
       {"smd_every_kind", test_smd_every_kind},

@@ -258,8 +258,8 @@ class Bench {
   void pulse_response() { response_pulse_ = true; }
   void abort_stream(bool express) { (express ? emac_ : pmac_).request_abort(); }
   // The buffer manager shares the core reset, so its queues and credits start over.
-  void reset_core() {
-    core_reset_left_ = RESET_CYCLES;
+  void reset_core(unsigned cycles = RESET_CYCLES) {
+    core_reset_left_ = cycles;
     emac_.reset();
     pmac_.reset();
     for (Offered& item : offered_) {
@@ -269,7 +269,7 @@ class Bench {
     done_base_[1] = pmac_.dones();
     offered_base_ = offered_.size();
   }
-  void reset_xgmii() { xgmii_reset_left_ = RESET_CYCLES; }
+  void reset_xgmii(unsigned cycles = RESET_CYCLES) { xgmii_reset_left_ = cycles; }
   bool in_reset() const { return core_reset_left_ || xgmii_reset_left_; }
   bool tx_ready() const { return top_->tx_ready; }
   void allow_bad_frames(unsigned count) { bad_allowed_ += count; }
@@ -353,7 +353,9 @@ class Bench {
   }
 
   // Received frames against the offered ones, events, credits and transmit rules.
-  void check_traffic(bool check_dones = true) {
+  // With check_wire_events off, the fragment, verify and response events are not compared
+  // with the wire, for runs in which a transmit reset drops mPackets already issued.
+  void check_traffic(bool check_dones = true, bool check_wire_events = true) {
     std::deque<size_t> express;
     std::deque<size_t> pmac;
     for (size_t index = 0; index < offered_.size(); ++index) {
@@ -431,11 +433,13 @@ class Bench {
       expect(events_.express_octets == express_octets, "eMAC octets in events");
       expect(events_.pmac_octets == pmac_octets, "pMAC octets in events");
     }
-    expect(events_.fragments == rx_.counters().fragments,
-           "fragment events " + std::to_string(events_.fragments) + ", SMD-C on the wire " +
-               std::to_string(rx_.counters().fragments));
-    expect(events_.verify_sent == rx_.counters().verify, "verify_sent events");
-    expect(events_.response_sent == rx_.counters().response, "response_sent events");
+    if (check_wire_events) {
+      expect(events_.fragments == rx_.counters().fragments,
+             "fragment events " + std::to_string(events_.fragments) + ", SMD-C on the wire " +
+                 std::to_string(rx_.counters().fragments));
+      expect(events_.verify_sent == rx_.counters().verify, "verify_sent events");
+      expect(events_.response_sent == rx_.counters().response, "response_sent events");
+    }
     expect(emac_.credits() == TX_CELL_CREDITS && pmac_.credits() == TX_CELL_CREDITS, "credits returned");
   }
 
@@ -1716,6 +1720,62 @@ void test_hold_register_stage_continuation() {
   finish_test(name, failures, "HOLD timing checked");
 }
 
+// RESET BURSTS
+
+// Resets of one domain of 1 to 12 cycles, two to four in a row 1 to 40 core cycles apart,
+// under traffic on both streams, so that many come before the FIFO handshake of the one
+// before has finished. Frames offered once the port is ready again are sent whole, and
+// the checkers of the FIFO (word order, no stale word) stay silent throughout.
+void test_reset_bursts(bool core) {
+  std::string name = core ? "reset_bursts_core" : "reset_bursts_xgmii";
+  Bench bench(name);
+  std::mt19937 random(core ? 31 : 32);
+  bench.set_preempt(true);
+  bench.run_core(20);
+  bench.allow_bad_frames(1000);
+  bench.allow_violation("without /T/ or holds /E/");
+  bench.allow_violation("bad FCS");
+  bench.allow_violation("SMD-S while a frame is cut");
+  uint32_t number = 0;
+  unsigned resets = 0;
+  for (unsigned burst = 0; burst < 24; ++burst) {
+    for (unsigned index = 0; index < 3; ++index) {
+      bool express = index == 0;
+      bench.offer(tagged_frame(64 + random() % 1000, express, ++number), express);
+    }
+    bench.run_core(50 + random() % 300);
+    unsigned count = 2 + random() % 3;
+    for (unsigned pulse = 0; pulse < count; ++pulse) {
+      unsigned length = 1 + random() % 12;
+      if (core) {
+        bench.reset_core(length);
+      } else {
+        bench.reset_xgmii(length);
+      }
+      ++resets;
+      bench.run_core(1 + random() % 40);
+    }
+    for (Offered& item : bench.offered()) {
+      if (!item.matched) item.may_drop = true;
+    }
+  }
+  bool ready = bench.run_until([&] { return !bench.in_reset() && bench.tx_ready(); }, 20000);
+  bench.expect(ready, "transmit ready after the last reset");
+  bench.run_core(100);
+  std::vector<size_t> required;
+  for (unsigned index = 0; index < 6; ++index) {
+    bool express = index % 2 == 0;
+    required.push_back(bench.offer(tagged_frame(100 + 200 * index, express, ++number), express));
+  }
+  bench.drain();
+  bench.check_traffic(false, false);
+  unsigned sent = 0;
+  for (size_t index : required) sent += bench.offered()[index].matched;
+  bench.expect(sent == required.size(), std::to_string(sent) + " of the frames after the bursts sent");
+  std::printf("  %u resets, %u frames after them sent\n", resets, sent);
+  bench.report();
+}
+
 // UNDERRUN
 
 // A frame whose third cell arrives 300 cycles late runs the transmit FIFO dry inside its
@@ -1835,6 +1895,8 @@ std::vector<Test> tests(bool sweep) {
       {"hold_register_stage_continuation", test_hold_register_stage_continuation},
       {"hold_final_fragment_sweep", test_hold_final_fragment_sweep},
       {"hold_preempt_off", test_hold_preempt_off},
+      {"reset_bursts_core", [] { test_reset_bursts(true); }},
+      {"reset_bursts_xgmii", [] { test_reset_bursts(false); }},
       {"underrun_express_400", [] { test_underrun(true, 400); }},
       {"underrun_express_404", [] { test_underrun(true, 404); }},
       {"underrun_pmac_600", [] { test_underrun(false, 600); }},
