@@ -206,6 +206,13 @@ frame each before the traffic of the test starts.
      - Every read answers OKAY, no frame is corrupted or duplicated, the ports not reset
        count exactly what the model expects, and the reset ports and the drop counters
        keep the bounds given under "Counter checks"
+   * - ``core_reset_bursts``
+     - Two bursts of four core resets of 8 to 10 cycles, released for 1 to 12 cycles, in
+       mid-traffic, with a read of ``ID`` posted in the first cycle after every release.
+       The switch is then set up again and carries traffic.
+     - Every read answers OKAY with the identifier, no port starts an mPacket later than
+       400 ns after the first reset (every port is disabled), and after the new set-up
+       traffic is lossless and every counter equals the model
    * - ``rx_clock_loss``
      - Port 1's receive clock stops in an express frame that cuts an open pMAC frame and
        comes back 20 us later. Frames are sent to the port while it is down.
@@ -359,8 +366,11 @@ Each run is its own process and writes a log and its pcap files under
 ``build/top``. It prints ``PASS:`` or ``FAIL:`` with the build and test name, and the make
 target fails when any test fails or the decoder finds a bad FCS. The harness is compiled
 at ``-O1``, which halves the build time of the full switch against ``-O2`` without
-slowing the run. On eight cores ``test-top`` takes under two minutes, builds included,
-and about six minutes of processor time.
+slowing the run. Without the tests from ``reset_bursts`` to ``host_registers``,
+``test-top`` took under two minutes on eight cores, builds included, and about six minutes
+of processor time. Those eleven tests add about ten minutes of processor time, measured one
+run at a time on a loaded machine, and the longest of them (``corners``) takes about two
+minutes.
 The full sweep regenerates its pcap file with the generator, so it needs scapy.
 
 Results
@@ -410,6 +420,8 @@ latency of 323 ns.
        aborts against 24. 1,128 frames received, 1,056 delivered, 52 drops counted (12
        receive errors, 19 decision, 21 drain), 20 ``TX_ABORTS``, 13 frames cut on the
        wire. Seeds 2 and 3 pass as well.
+   * - ``core_reset_bursts``
+     - 8 resets, 8 reads answered with the identifier, no mPacket after the burst
    * - ``rx_clock_loss``
      - Status 0x000134F9 450 ns after the stop and 0x00001058 at 1.3 us, the link back
        within the 1 us polling step, 4 decision drops as in the model, every counter equal
@@ -467,6 +479,8 @@ fails.
    * - Receive and transmit resets in bursts, each before the FIFO handshake of the one
        before has finished, with a read and a frame in the first cycle after each
      - ``reset_bursts``
+   * - Core resets in bursts, with a read in the first cycle after each
+     - ``core_reset_bursts``
    * - The receive clock lost in mid-frame with a pMAC frame open, and its return
      - ``rx_clock_loss``
    * - A /T/ dropped before a lane-0 start after a lane-4 start, and gaps under 5 octets

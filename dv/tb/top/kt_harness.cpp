@@ -299,6 +299,12 @@ void Harness::core_before() {
 }
 
 void Harness::core_after() {
+  if (!core_plan_.empty()) {
+    bool was_reset = core_reset_;
+    core_reset_ = core_plan_.front().asserted;
+    if (--core_plan_.front().cycles == 0) core_plan_.pop_front();
+    if (was_reset && !core_reset_ && on_core_release_) on_core_release_();
+  }
   if (core_reset_ && top_->core_rst_n) cpu_out_.drop_partial();
   top_->core_rst_n = !core_reset_;
   axil_.after_edge(scheduler_.clock(core_clock_).cycles);

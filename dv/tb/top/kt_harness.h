@@ -133,6 +133,8 @@ class Harness {
   // RESETS
   void reset_all();
   void set_core_reset(bool asserted) { core_reset_ = asserted; }
+  std::deque<ResetStep>& core_plan() { return core_plan_; }  // cycle-exact core resets
+  void on_core_release(std::function<void()> hook) { on_core_release_ = std::move(hook); }
   // Every transmit pin must carry idle while this is set
   void expect_tx_idle(bool expected) { expect_tx_idle_ = expected; }
   void set_rx_reset(unsigned port, bool asserted);
@@ -214,6 +216,8 @@ class Harness {
 
   size_t core_clock_ = 0;
   bool core_reset_ = true;
+  std::deque<ResetStep> core_plan_;
+  std::function<void()> on_core_release_;
   bool stopped_ = false;
   unsigned core_reset_cycles_ = 0;
   bool expect_tx_idle_ = false;

@@ -1355,6 +1355,98 @@ bool test_reset_bursts(Harness& h) {
   return h.errors() == 0;
 }
 
+// CORE RESETS IN BURSTS
+
+// A burst of short core resets in mid-traffic, each before the FIFO handshakes of the one
+// before have finished. The ports come back disabled, so no port may start an mPacket
+// after the burst, and a read in the first cycle after every release answers.
+bool test_core_reset_bursts(Harness& h) {
+  if (!bring_up(h, true)) return false;
+  prime(h);
+  unsigned ports = h.ports();
+  background(h, 20, ports);
+  bool inside = h.run_until([&] { return h.side(1).pins.in_mpacket(); }, 50000);
+  if (!inside) h.error("no frame on the wire to land the burst in");
+
+  // Everything queued may be lost, and the switch comes back with every port disabled and
+  // an empty database
+  for (unsigned port = 0; port <= ports; ++port) h.model().set_unsure(port, true);
+  for (unsigned port = 0; port < ports; ++port) {
+    h.side(port).output_abort_allowed = true;
+    h.side(port).input_uncertain = true;
+    h.model().port(port).enabled = false;
+    h.model().set_link(port, false);
+  }
+  h.model().fdb().clear_learned();
+  std::vector<size_t> records_from;
+  for (unsigned port = 0; port < ports; ++port) records_from.push_back(h.side(port).pins.mpackets().size());
+
+  unsigned posted = 0;
+  unsigned answered = 0;
+  h.on_core_release([&h, &posted] {
+    h.axil().post(false, KT_WINDOW_HOST + KT_HOST_ID);
+    ++posted;
+  });
+  const unsigned resets = 8;
+  for (unsigned round = 0; round < 2; ++round) plan_burst(h.core_plan(), resets / 2, round);
+  uint64_t burst_ps = h.now_ps();
+  h.run_until(
+      [&] {
+        while (h.axil().front_done()) {
+          AxilMaster::Access access = h.axil().take();
+          ++answered;
+          if (access.response != 0 || access.read_data != KT_HOST_ID_VALUE) {
+            h.error("ID read after a core reset answered wrong");
+          }
+        }
+        return h.core_plan().empty() && !h.axil().busy();
+      },
+      20000);
+  h.on_core_release(nullptr);
+  h.run_ns(5000);
+
+  // Only the end of a cut mPacket may follow the first reset
+  unsigned late = 0;
+  for (unsigned port = 0; port < ports; ++port) {
+    PortSide& side = h.side(port);
+    const auto& records = side.pins.mpackets();
+    for (size_t index = records_from[port]; index < records.size(); ++index) {
+      if (side.out_word_ps.at(records[index].start_word) > burst_ps + 400 * 1000) ++late;
+    }
+    if (side.pins.in_mpacket()) ++late;
+  }
+  std::printf("core reset bursts: %u resets, %u reads posted at a release, %u answered, %u "
+              "mPackets started after the burst\n",
+              resets, posted, answered, late);
+  if (late != 0) h.error("a port transmitted after the core reset burst with every port disabled");
+  if (answered != posted || posted != resets) h.error("not every read after a release was answered");
+  h.drain(100000);
+  for (unsigned port = 0; port <= ports; ++port) h.model().set_unsure(port, false);
+  for (unsigned port = 0; port < ports; ++port) {
+    h.side(port).output_abort_allowed = false;
+    h.side(port).input_uncertain = false;
+  }
+  uint64_t lost_before = h.skipped();
+
+  // Set up again and check that it runs clean
+  if (!regs::wait_init(h, 200000)) h.error("no INIT_DONE after the core reset burst");
+  for (unsigned port = 0; port < ports; ++port) regs::express_queues(h, port, EXPRESS_CLASSES);
+  regs::apply(h);
+  for (unsigned port = 0; port < ports; ++port) {
+    regs::port_enable(h, port, true);
+    h.model().port(port).enabled = true;
+  }
+  if (!regs::wait_links(h, 100000)) h.error("links did not come back after the burst");
+  for (unsigned port = 0; port < ports; ++port) h.model().set_link(port, true);
+  CounterSnapshot before = snapshot(h);
+  prime(h);
+  background(h, 20, ports);
+  h.drain(500000);
+  compare_counters(h, before);
+  if (h.skipped() != lost_before) h.error("frames lost after the core reset burst");
+  return h.errors() == 0;
+}
+
 // RECEIVE CLOCK LOSS
 
 // The receive clock of one port stops in the middle of a frame while a pMAC frame is open,
@@ -2530,6 +2622,7 @@ const std::vector<TestCase>& test_cases() {
       {"registers", test_registers},
       {"smoke", test_smoke},
       {"reset_bursts", test_reset_bursts},
+      {"core_reset_bursts", test_core_reset_bursts},
       {"rx_clock_loss", test_rx_clock_loss},
       {"short_gaps", test_short_gaps},
       {"cpu_stream", test_cpu_stream},
