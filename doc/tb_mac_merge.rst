@@ -342,6 +342,12 @@ Transmit tests
        offered at one core cycle in each run, for every cycle from the offer to past the
        end of the frame. Then the same for a continuation that starts after the minimum
        fragment, 4 octets into a word. Checked below.
+   * - ``cut_position_idle_port``
+     - on an idle port the latency table fixes the controller's position: the pMAC
+       frame's header is issued in cycle 3 and its word k in cycle 4 + k. An express cell
+       in cycle e (2 to 14) must cut at the first legal boundary at or after both the
+       minimum and octet 8(e - 3), addFragSize 0 to 3. Up to word 11 the FIFO, pipeline
+       and packer cannot have stalled the controller.
    * - ``cut_123_130_lane0``, ``cut_123_130_lane4``
      - the same sweep for frames of 123 to 130 octets and addFragSize 0 to 3
    * - ``exact_minimum_request_lane0``, ``_lane4``

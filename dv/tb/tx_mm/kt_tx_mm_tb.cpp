@@ -1381,6 +1381,63 @@ void test_cut_position(unsigned start_lane, unsigned add_frag_size) {
   finish_test(name, failures, "cut positions checked");
 }
 
+// On an idle port the latency table fixes the controller's position. The pMAC frame's
+// second cell in cycle 1 makes it ready, so it is picked in cycle 2, its header is issued
+// in cycle 3 and its word k (octets 8k to 8k + 7) in cycle 4 + k. An express cell in cycle
+// e is seen in cycle e + 1, while word e - 3 is issued, so the cut is the first legal
+// boundary at or after both the minimum and octet 8(e - 3). The FIFO, the four pipeline
+// registers and the packer hold 13 words, so nothing can stall the controller before its
+// word 11 (e = 14). An express cell in cycle 0 or 1 is picked first.
+void test_cut_position_idle_port() {
+  std::string name = "cut_position_idle_port";
+  int failures = 0;
+  unsigned cuts = 0;
+  Bench bench(name);
+  for (unsigned add = 0; add < 4; ++add) {
+    for (uint64_t cell = 0; cell <= 14; ++cell) {
+      bench.restart(name);
+      bench.set_preempt(true);
+      bench.set_add_frag_size(add);
+      bench.run_core(20);
+      uint64_t base = bench.core_cycles() + 1;
+      bench.on_core_cycle([&] {
+        if (bench.core_cycles() - base == cell) bench.offer(tagged_frame(64, true, 2), true);
+      });
+      bench.offer(tagged_frame(1000, false, 1), false);
+      bench.run_core(600);
+      bench.on_core_cycle(nullptr);
+      bench.drain();
+      bench.check_traffic();
+      const std::vector<MpacketRecord>& records = bench.receiver().mpackets();
+      long start = find_mpacket(bench.receiver(), SmdKind::S);
+      std::string where = "addFragSize " + std::to_string(add) + ", express cell in cycle " + std::to_string(cell);
+      if (bench.report(false)) {
+        std::printf("  FAIL %s: %s: traffic check failed\n", name.c_str(), where.c_str());
+        ++failures;
+        continue;
+      }
+      if (cell < 2) {
+        if (records.empty() || records[0].smd != SmdKind::E) {
+          std::printf("  FAIL %s: %s: express frame not first\n", name.c_str(), where.c_str());
+          ++failures;
+        }
+        continue;
+      }
+      unsigned from = cell >= 3 ? static_cast<unsigned>(8 * (cell - 3)) : 0;
+      unsigned expected = std::max(from, min_fragment_data(add));
+      bool cut = start >= 0 && records[static_cast<size_t>(start)].ends_mcrc;
+      unsigned octets = start >= 0 ? records[static_cast<size_t>(start)].data_octets : 0;
+      if (!cut || octets != expected || !cut_legal(0, 996, add, octets)) {
+        std::printf("  FAIL %s: %s: cut after %u octets, expected %u\n", name.c_str(), where.c_str(),
+                    cut ? octets : 0, expected);
+        ++failures;
+      }
+      cuts += cut;
+    }
+  }
+  finish_test(name, failures, std::to_string(cuts) + " cuts where the latency table puts them");
+}
+
 // Frames of 123 to 130 octets: a request at every cycle. A frame of 123 octets is never cut,
 // and above addFragSize 0 none is, at 124 to 127 the only cut is after octet 59, and at
 // 128 to 130 also after octet 63.
@@ -1885,6 +1942,7 @@ std::vector<Test> tests(bool sweep) {
       {"cut_position_lane4_afs1", [] { test_cut_position(4, 1); }},
       {"cut_position_lane4_afs2", [] { test_cut_position(4, 2); }},
       {"cut_position_lane4_afs3", [] { test_cut_position(4, 3); }},
+      {"cut_position_idle_port", test_cut_position_idle_port},
       {"cut_123_130_lane0", [] { test_cut_123_130(0); }},
       {"cut_123_130_lane4", [] { test_cut_123_130(4); }},
       {"exact_minimum_request_lane0", [] { test_exact_minimum_request(0); }},
