@@ -58,9 +58,10 @@ LAYOUT_CLOCKS_kt_host := core_clk
 LAYOUT_CLOCKS_kt_classifier := core_clk
 $(foreach block,$(LAYOUT_FDB_BLOCKS) $(LAYOUT_BM_BLOCKS),$(eval LAYOUT_CLOCKS_$(block) := core_clk))
 
-# The classifier is proved equal from its reset (core_rst_n low), as without it the
+# These are proved equal from their reset, held low for two cycles, as without it the
 # checker finds no relation between the registers of the two netlists.
 LAYOUT_EQ_RESETS_kt_classifier := core_rst_n
+LAYOUT_EQ_RESETS_kt_bm_writer := rst_n
 
 # Clock ports where they are not named as the clocks.
 $(foreach block,$(LAYOUT_BM_BLOCKS),$(eval LAYOUT_CLOCK_PORTS_$(block) := clk))

@@ -15,7 +15,10 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-export CORE_UTILIZATION = 40
+# The allocator has some 8,000 pins, more than a die of its cells can hold at every
+# second track, so pins take every track and the die is larger.
+export CORE_UTILIZATION = 25
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export PLACE_DENSITY = 0.55
 
 # Reset inputs are timed once placement has built their trees.
