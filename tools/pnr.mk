@@ -104,7 +104,7 @@ pnr-eq-%:
 	  echo "coarse_cells: true"; \
 	  echo "clock: [$(shell echo $(or $(LAYOUT_CLOCK_PORTS_$*),$(LAYOUT_CLOCKS_$*)) | sed 's/ /, /g')]"; \
 	  $(if $(word 2,$(LAYOUT_CLOCKS_$*)),echo "control_rule: off";) \
-	  $(if $(LAYOUT_EQ_RESETS_$*),echo "reset: {$(shell echo $(addsuffix : 0,$(LAYOUT_EQ_RESETS_$*)) | sed 's/0 /0, /g')}";) \
+	  $(if $(LAYOUT_EQ_RESETS_$*),echo "reset: {$(shell echo $(addsuffix : 0,$(LAYOUT_EQ_RESETS_$*)) | sed 's/0 /0, /g')}"; echo "reset_cycles: 2";) \
 	  echo "hints: ['in/stages']"; \
 	  echo "threads: $(PNR_THREADS)"; \
 	  echo "budget_wall_s: $(PNR_EQ_WALL)"; \
