@@ -1,10 +1,11 @@
-// Formal harness of the classifier's decision order: one decision per frame start, short frames included.
+// Formal harness of the classifier's decision order, one decision per frame start.
 module kt_fv_classifier
   import kt_pkg::*;
 #(
     parameter  int unsigned NUM_PORTS = 2,
     parameter  int unsigned PORT_GAP  = 8,                 // cycles between starts of one port
     parameter  int unsigned CPU_GAP   = 9,                 // cycles between CPU starts
+    parameter  bit          CPU_PACED = 1'b0,              // CPU gap counted from the header words
     localparam int unsigned NUM_CTX   = 2 * NUM_PORTS + 1
 ) (
     input logic                                    clk,
@@ -39,7 +40,9 @@ module kt_fv_classifier
   // FRAME SOURCES
   // A word outside a frame starts one. Starts of one port, on either of its contexts, are
   // PORT_GAP cycles apart at least, and those of the CPU context CPU_GAP cycles. The express
-  // context wins a start in the same cycle.
+  // context wins a start in the same cycle. With CPU_PACED the CPU gap runs from the last of
+  // the first three words of the frame before, which is how the host paces its starts, and a
+  // CPU frame may still pause between words for any time.
   kt_frame_if ctx_in[NUM_CTX] ();
   kt_decision_if decision ();
   kt_fdb_if fdb ();
@@ -53,6 +56,7 @@ module kt_fv_classifier
   logic [NUM_CTX-1:0][BYTES_W-1:0] word_bytes;
   logic [NUM_PORTS:0][GAP_W-1:0] since_start_q;
   logic [NUM_PORTS:0] source_start;
+  logic cpu_header_word;
   logic [NUM_CTX-1:0][4:0] octets_q;  // octets so far, saturated at 18
   logic [NUM_CTX-1:0] tagged_q;
 
@@ -82,6 +86,11 @@ module kt_fv_classifier
       if (word_valid[index] && word_sof[index]) begin
         source_start[index/2] = 1'b1;
       end
+    end
+    cpu_header_word = word_valid[CPU_CTX] &&
+        (word_sof[CPU_CTX] || octets_q[CPU_CTX] == 5'd8 || octets_q[CPU_CTX] == 5'd16);
+    if (CPU_PACED && cpu_header_word) begin
+      source_start[NUM_PORTS] = 1'b1;
     end
   end
 

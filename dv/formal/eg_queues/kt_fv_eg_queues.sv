@@ -162,11 +162,13 @@ module kt_fv_eg_queues #(
   // SIMULATION TWINS
   // The properties above as concurrent assertions, which the simulator runs.
   a_deq_order :
-  assert property (@(posedge clk) disable iff (first_q) deq_valid |-> deq_desc == dequeued_q[deq_pick]);
+  assert property (@(posedge clk) disable iff (first_q)
+      deq_valid |-> deq_desc == dequeued_q[deq_pick]);
 
   for (genvar queue = 0; queue < NUM_TRACKED; queue++) begin : g_tracked
     a_empty :
-    assert property (@(posedge clk) disable iff (first_q) held[queue] == '0 |-> !queue_nonempty[queue]);
+    assert property (@(posedge clk) disable iff (first_q)
+        held[queue] == '0 |-> !queue_nonempty[queue]);
 
     a_nonempty :
     assert property (@(posedge clk) disable iff (first_q)
@@ -181,7 +183,8 @@ module kt_fv_eg_queues #(
   end
 
   a_untracked_empty :
-  assert property (@(posedge clk) disable iff (first_q) queue_nonempty[NUM_QUEUES-1:NUM_TRACKED] == '0);
+  assert property (@(posedge clk) disable iff (first_q)
+      queue_nonempty[NUM_QUEUES-1:NUM_TRACKED] == '0);
 
   a_free_count :
   assert property (@(posedge clk) disable iff (first_q)
