@@ -349,7 +349,9 @@ Transmit tests
        minimum and octet 8(e - 3), addFragSize 0 to 3. Up to word 11 the FIFO, pipeline
        and packer cannot have stalled the controller.
    * - ``cut_123_130_lane0``, ``cut_123_130_lane4``
-     - the same sweep for frames of 123 to 130 octets and addFragSize 0 to 3
+     - the same sweep for frames of 123 to 130 octets and addFragSize 0 to 3. A frame of
+       123 octets is never cut, and the others only at addFragSize 0, after octet 59 and
+       from 128 octets also after octet 63.
    * - ``exact_minimum_request_lane0``, ``_lane4``
      - the request in the last cycle that still cuts at the minimum, for the first
        fragment and a continuation, addFragSize 0 to 3. One cycle later the cut is at
@@ -389,7 +391,9 @@ Transmit tests
        underrun fires here as specified, so assertions are off from the offer until the
        event.
 
-The cut sweeps run one bench per request cycle and check the sequence of outcomes:
+The cut sweeps make one run per request cycle, all on one simulation that is reset in both
+domains between runs with its clocks back at their starting phase, and check the sequence
+of outcomes:
 requests before the fragment starts leave it whole, then every cut is one of
 ``word_cut_points()`` for the fragment, each next cycle cuts at the same boundary or the
 next one, every one of them is reached, the first is the minimum, and the last requests
