@@ -241,6 +241,11 @@ Receive tests
    * - ``rx_disable_mid_frame``
      - ``rx_enable`` low for 200 receive cycles in the middle of an express frame, as
        for a receive reset
+   * - ``rx_clock_loss``
+     - the receive clock stopped for 1.5 us in the middle of an express frame and of a
+       continuation. Both end ``RX_ABORT`` once, ``rx_clock_ok`` falls 708 ns after the
+       last heartbeat edge (checked from the stop within -4 receive and +5 core cycles)
+       and rises within 120 ns of the clock running again, and later frames are good.
    * - ``reset_bursts_core``, ``reset_bursts_rx``
      - resets of one domain of 1 to 12 cycles, two to four in a row 1 to 40 core cycles
        apart, while express and cut pMAC frames arrive, so many come before the FIFO

@@ -156,6 +156,10 @@ class Bench {
   void reset_rx(unsigned cycles = RESET_CYCLES) { rx_reset_left_ = cycles; }
   bool in_reset() const { return core_reset_left_ || rx_reset_left_; }
   bool rx_ready() const { return top_->rx_ready; }
+  bool rx_clock_ok() const { return top_->rx_clock_ok; }
+  // A stopped receive clock gives no edges, so no word is taken and the model sees none.
+  void set_rx_clock_running(bool running) { rx_clock_running_ = running; }
+  uint64_t now_ps() const { return clocks_.now(); }
   bool local_fault() const { return top_->local_fault; }
   bool remote_fault() const { return top_->remote_fault; }
   uint64_t words_played() const { return played_; }
@@ -376,6 +380,7 @@ class Bench {
   }
 
   void xgmii_edge() {
+    if (!rx_clock_running_) return;
     if (!top_->xgmii_rx_rst_n && rx_reset_left_) {
       --rx_reset_left_;
       inject_ = rx_reset_left_ == 0 && !after_reset_.empty();
@@ -426,6 +431,7 @@ class Bench {
   std::vector<XgmiiWord> after_reset_;
   bool inject_ = false;
   bool ready_ = false;
+  bool rx_clock_running_ = true;
   int passed_ = 0;
   int failed_ = 0;
 };
@@ -1723,6 +1729,70 @@ void test_reset_bursts(bool core) {
   bench.report();
 }
 
+// The receive clock stops for 1.5 us in the middle of an express frame, and again in the
+// middle of a continuation. rx_clock_ok falls 255 core cycles (708 ns) after the last
+// heartbeat edge, the express frame ends RX_ABORT and the open reassembly RX_ABORT once,
+// rx_clock_ok rises again soon after the clock returns, and the frames after are good.
+void test_rx_clock_loss() {
+  Stimulus frames;
+  RawStream first;
+  RawStream second;
+  Frame express = frames.frame(1500);
+  first.mpacket(start_header(SMD_E), with_check(express.octets, crc32_of(express.octets)));
+  PmacFrame open(second, frames.frame(1200), 1);
+  open.fragment(300);
+  open.rest();
+  RawStream after;
+  std::vector<Expected> expected = {{true, RxStatus::Abort, {}}, {false, RxStatus::Abort, {}}};
+  for (unsigned index = 0; index < 2; ++index) {
+    Frame good = frames.frame(200 + 100 * index);
+    after.mpacket(start_header(index ? SMD_S[2] : SMD_E), with_check(good.octets, crc32_of(good.octets)));
+    expected.push_back({index == 0, RxStatus::Good, good.octets});
+  }
+
+  Bench bench("rx_clock_loss");
+  bool ok_before = bench.rx_clock_ok();
+  bool fell[2] = {false, false};
+  bool rose[2] = {false, false};
+  double fall_ns[2] = {0, 0};
+  double rise_ns[2] = {0, 0};
+  for (int round = 0; round < 2; ++round) {
+    std::vector<XgmiiWord> words = round == 0 ? first.words() : second.words();
+    uint64_t base = bench.words_played();
+    bench.play(words);
+    // the middle of the express frame, or of the continuation
+    uint64_t middle = base + (round == 0 ? 100 : words.size() - 60);
+    bench.run_until([&] { return bench.words_played() >= middle; }, 100000);
+    bench.set_rx_clock_running(false);
+    bench.model().reset();
+    uint64_t stopped = bench.now_ps();
+    fell[round] = bench.run_until([&] { return !bench.rx_clock_ok(); }, 2000);
+    fall_ns[round] = static_cast<double>(bench.now_ps() - stopped) / 1000.0;
+    bench.run_core(540 - std::min<uint64_t>(540, (bench.now_ps() - stopped) / CORE_PERIOD_PS));
+    bench.set_rx_clock_running(true);
+    uint64_t resumed = bench.now_ps();
+    rose[round] = bench.run_until([&] { return bench.rx_clock_ok(); }, 2000);
+    rise_ns[round] = static_cast<double>(bench.now_ps() - resumed) / 1000.0;
+    bench.run_until([&] { return bench.words_waiting() == 0; }, 100000);
+  }
+  bench.play(after.words());
+  bench.drain();
+  check_expected(bench, expected);
+  bench.compare_model();
+  std::printf("  rx_clock_ok fell %.0f and %.0f ns after the clock stopped, rose %.0f and %.0f ns after it ran\n",
+              fall_ns[0], fall_ns[1], rise_ns[0], rise_ns[1]);
+  bench.expect(ok_before, "rx_clock_ok high before the loss");
+  for (int round = 0; round < 2; ++round) {
+    // The last heartbeat edge came up to 4 receive cycles before the stop, and reaches the
+    // count through a synchronizer; the output is registered. Five core cycles cover both.
+    bench.expect(fell[round] && fall_ns[round] >= 708.0 - 4 * 6.4 && fall_ns[round] <= 708.0 + 5 * 2.778,
+                 "rx_clock_ok falls 708 ns after the last heartbeat edge");
+    bench.expect(rose[round] && rise_ns[round] <= 120, "rx_clock_ok rises soon after the clock runs again");
+  }
+  bench.expect(bench.events().assembly_errors == 0, "the reassembly in progress ends once, with RX_ABORT");
+  bench.report();
+}
+
 // The final fragment of a pMAC frame lost with the SMD-S mPacket after it, where that next
 // frame is cut, and where it is whole in one mPacket so that the frame after it starts.
 void test_drop_final_and_next_start_variant(bool next_whole, uint64_t pmac_frame) {
@@ -1810,6 +1880,7 @@ std::vector<Test> tests(bool sweep) {
       {"reset_rx_frame_in_fifo", [] { test_reset(ResetKind::RxFrameInFifo); }},
       {"reset_core_mid_frame", [] { test_reset(ResetKind::CoreMidFrame); }},
       {"rx_disable_mid_frame", [] { test_reset(ResetKind::DisableMidFrame); }},
+      {"rx_clock_loss", test_rx_clock_loss},
       {"reset_bursts_core", [] { test_reset_bursts(true); }},
       {"reset_bursts_rx", [] { test_reset_bursts(false); }},
       {"short_gap_after_lane0_start", [] { test_short_gap(0); }},
