@@ -389,7 +389,8 @@ Transmit tests
        streams. Frames offered once ``tx_ready`` is high again are sent whole.
    * - ``underrun_express_400``, ``_404``, ``underrun_pmac_600``
      - the third cell of a frame held back 300 core cycles. One word with /E/ in lane 0,
-       /T/ in lane 1 and idle after, one underrun event within 10 core cycles of that
+       /T/ in lane 1 and idle after, only idle from there to the next /S/, one underrun
+       event within 10 core cycles of that
        word, the starved frame received with a code error, and the frames after it whole,
        starting in lane 4 and in lane 0. The core reads the starved frame completely, so
        it gives its done pulse, credits and ``frame_end``. The checker's assertion of no

@@ -1870,6 +1870,21 @@ void test_underrun(bool express, unsigned size) {
              (word.data >> 16) == 0x070707070707ull;
   }
   bench.expect(tails == 1, "one /E/ /T/ idle word on the wire, seen " + std::to_string(tails));
+  // the rest of the starved mPacket is dropped: only idle up to the next /S/
+  const std::vector<XgmiiWord>& words = bench.words();
+  size_t tail = 0;
+  while (tail < words.size() && !(words[tail].ctrl == 0xFF && (words[tail].data & 0xFFFF) ==
+                                                                   (XGMII_ERROR | (XGMII_TERM << 8)))) {
+    ++tail;
+  }
+  unsigned leaked = 0;
+  for (size_t index = tail + 1; index < words.size(); ++index) {
+    bool start = (words[index].is_ctrl(0) && words[index].octet(0) == XGMII_START) ||
+                 (words[index].is_ctrl(4) && words[index].octet(4) == XGMII_START);
+    if (start) break;
+    leaked += !words[index].is_idle();
+  }
+  bench.expect(leaked == 0, std::to_string(leaked) + " words other than idle between the /E/ word and the next /S/");
   bench.expect(bench.events().underruns == 1, "one underrun event, seen " + std::to_string(bench.events().underruns));
   bench.expect(!bench.offered()[victim].matched, "starved frame not received good");
   // the event comes about six core cycles after the front end sends the /E/ word, which
