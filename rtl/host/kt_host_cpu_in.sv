@@ -35,6 +35,10 @@ module kt_host_cpu_in
   localparam logic [PAD_WORD_W-1:0] PAD_LAST_WORD = PAD_WORD_W'(PADDED_WORDS - 1);
   localparam logic [BYTES_W-1:0] PAD_LAST_BYTES =
       BYTES_W'(PADDED_OCTETS - WORD_BYTES * (PADDED_WORDS - 1));
+  localparam int unsigned START_GAP = 4 * MAX_PORTS + 6;  // cycles, at the largest port count
+  localparam int unsigned GAP_W = $clog2(START_GAP);
+  localparam int unsigned HEADER_WORDS = 3;  // the classifier's record comes by this word
+  localparam int unsigned INDEX_W = $clog2(HEADER_WORDS + 1);
 
   typedef enum logic [1:0] {
     ST_CONTROL,
@@ -49,6 +53,8 @@ module kt_host_cpu_in
   logic       [     LEN_W-1:0] octets_q;
   logic                        sof_pending_q;
   logic       [PAD_WORD_W-1:0] pad_word_q;
+  logic       [     GAP_W-1:0] gap_q;
+  logic       [   INDEX_W-1:0] word_index_q;
 
   logic                        stream_open;
   logic                        beat;
@@ -80,9 +86,11 @@ module kt_host_cpu_in
   logic       [     LEN_W-1:0] good_octets_q;
 
   // HANDSHAKE
-  // A padding word takes the cycle, so the port is not ready while padding.
+  // A padding word takes the cycle, so the port is not ready while padding. A control beat
+  // waits for the start gap.
   assign stream_open = core_rst_n && bm_init_done;
-  assign s_axis_cpu_tready = stream_open && (state_q != ST_PAD);
+  assign s_axis_cpu_tready = stream_open && (state_q != ST_PAD) &&
+                             !(state_q == ST_CONTROL && gap_q != '0);
   assign beat = s_axis_cpu_tvalid && s_axis_cpu_tready;
 
   // KEEP CHECK
@@ -210,14 +218,6 @@ module kt_host_cpu_in
 
   always_ff @(posedge core_clk) begin
     if (!core_rst_n) begin
-      control_q <= '0;
-    end else if (beat && state_q == ST_CONTROL) begin
-      control_q <= s_axis_cpu_tdata;
-    end
-  end
-
-  always_ff @(posedge core_clk) begin
-    if (!core_rst_n) begin
       octets_q      <= '0;
       sof_pending_q <= 1'b0;
     end else if (beat && (state_q == ST_CONTROL || state_q == ST_DATA)) begin
@@ -268,6 +268,38 @@ module kt_host_cpu_in
       good_octets_q <= '0;
     end else if (emit_good) begin
       good_octets_q <= emit_octets;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      control_q <= '0;
+    end else if (beat && state_q == ST_CONTROL) begin
+      control_q <= s_axis_cpu_tdata;
+    end
+  end
+
+  // START GAP
+  // A frame starts no sooner than START_GAP cycles after the third word of the frame before,
+  // or its last if shorter, because the classifier writes its header record by then. This
+  // keeps the classifier's CPU record queue of 4 from overflowing at every port count.
+  logic header_word;
+
+  assign header_word = emit && (emit_sof || word_index_q != INDEX_W'(HEADER_WORDS));
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      word_index_q <= '0;
+    end else if (header_word) begin
+      word_index_q <= emit_sof ? INDEX_W'(1) : word_index_q + INDEX_W'(1);
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      gap_q <= '0;
+    end else if (header_word || gap_q != '0) begin
+      gap_q <= header_word ? GAP_W'(START_GAP - 1) : gap_q - GAP_W'(1);
     end
   end
 

@@ -15,6 +15,8 @@ module kt_host_cpu_in_chk
 
   localparam int unsigned PADDED_OCTETS = MIN_FRAME_OCTETS - 4;
   localparam int unsigned COUNT_W = LEN_W + 1;
+  localparam int unsigned START_GAP = 4 * MAX_PORTS + 6;  // guaranteed start spacing, cycles
+  localparam int unsigned SINCE_W = $clog2(START_GAP + 1);
 
   logic               open_q;
   logic [COUNT_W-1:0] octets_q;
@@ -31,6 +33,34 @@ module kt_host_cpu_in_chk
       octets_q <= octets;
     end
   end
+
+  // START SPACING
+  // Cycles since the last of the first three words of a frame, saturated at the gap.
+  logic [        1:0] words_q;
+  logic [SINCE_W-1:0] since_q;
+  logic               header_word;
+
+  assign header_word = inject_valid && (inject_sof || words_q != 2'd3);
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      words_q <= '0;
+      since_q <= SINCE_W'(START_GAP);
+    end else begin
+      if (header_word) begin
+        words_q <= inject_sof ? 2'd1 : words_q + 2'd1;
+      end
+      if (header_word) begin
+        since_q <= SINCE_W'(1);
+      end else if (since_q != SINCE_W'(START_GAP)) begin
+        since_q <= since_q + SINCE_W'(1);
+      end
+    end
+  end
+
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      inject_valid && inject_sof |-> since_q >= SINCE_W'(START_GAP))
+  else $error("CPU frame started within %0d cycles of the header of the frame before", START_GAP);
 
   // HANDSHAKE
   assert property (@(posedge core_clk) !(core_rst_n && bm_init_done) |-> !s_axis_cpu_tready)

@@ -52,12 +52,16 @@ module kt_host_tb #(
   logic [          31:0] s_axil_rdata;
   logic [           1:0] s_axil_rresp;
 
-  // CPU PORT, IDLE
+  // CPU PORT
   logic                  m_axis_cpu_tvalid;
   logic [    WORD_W-1:0] m_axis_cpu_tdata;
   logic [WORD_BYTES-1:0] m_axis_cpu_tkeep;
   logic                  m_axis_cpu_tlast;
+  logic                  s_axis_cpu_tvalid = 1'b0;
   logic                  s_axis_cpu_tready;
+  logic [    WORD_W-1:0] s_axis_cpu_tdata = '0;
+  logic [WORD_BYTES-1:0] s_axis_cpu_tkeep = '0;
+  logic                  s_axis_cpu_tlast = 1'b0;
   logic                  irq;
 
   // UNITS
@@ -110,11 +114,11 @@ module kt_host_tb #(
       .m_axis_cpu_tdata (m_axis_cpu_tdata),
       .m_axis_cpu_tkeep (m_axis_cpu_tkeep),
       .m_axis_cpu_tlast (m_axis_cpu_tlast),
-      .s_axis_cpu_tvalid(1'b0),
+      .s_axis_cpu_tvalid(s_axis_cpu_tvalid),
       .s_axis_cpu_tready(s_axis_cpu_tready),
-      .s_axis_cpu_tdata ('0),
-      .s_axis_cpu_tkeep ('0),
-      .s_axis_cpu_tlast (1'b0),
+      .s_axis_cpu_tdata (s_axis_cpu_tdata),
+      .s_axis_cpu_tkeep (s_axis_cpu_tkeep),
+      .s_axis_cpu_tlast (s_axis_cpu_tlast),
       .irq              (irq),
       .port_regs        (port_regs),
       .classifier_regs  (classifier_regs),
@@ -414,6 +418,199 @@ module kt_host_tb #(
     check_late_count(1);
   endtask
 
+  // CPU FRAME MODEL
+  // Each frame sent from the CPU queues the words expected on the injection side. A frame of
+  // fewer than 14 octets is a runt, one of 14 to 59 octets is padded with zero words to 60,
+  // and a control beat with tlast is an empty runt. A frame may start no sooner than
+  // CPU_START_GAP cycles after the third word of the frame before, or its last word if it
+  // has fewer, by which the classifier has written that frame's header record.
+  localparam int unsigned CPU_START_GAP = 4 * MAX_PORTS + 6;
+  localparam int unsigned HEADER_OCTETS = 14;
+  localparam int unsigned PADDED_OCTETS = 60;
+
+  typedef struct {
+    logic               sof;
+    logic               eof;
+    logic [WORD_W-1:0]  data;
+    logic [BYTES_W-1:0] bytes;
+    rx_status_e         status;
+  } cpu_word_t;
+
+  cpu_word_t   cpu_expected        [$];
+  int unsigned cpu_wait            [$];  // exact start distance of a frame held by the gap, or 0
+  int unsigned cpu_frames_sent = 0;
+  int unsigned cpu_frames_seen;
+  int unsigned cpu_word_index;
+  longint      cpu_header_cycle;
+  longint      cpu_min_gap;
+
+  function automatic logic [WORD_W-1:0] cpu_data(int unsigned frame, int unsigned word);
+    return {16'(frame), 16'(word), 32'hC0DE_0000 | 32'(frame * 37 + word)};
+  endfunction
+
+  function automatic void cpu_expect(int unsigned frame, int unsigned octets);
+    int unsigned data_words;
+    int unsigned words;
+    data_words = (octets + WORD_BYTES - 1) / WORD_BYTES;
+    words = data_words;
+    if (octets >= HEADER_OCTETS && octets < PADDED_OCTETS) begin
+      words = (PADDED_OCTETS + WORD_BYTES - 1) / WORD_BYTES;
+    end
+    if (octets == 0) begin
+      cpu_expected.push_back('{1'b1, 1'b1, '0, '0, RX_RUNT});
+      return;
+    end
+    for (int unsigned word = 0; word < words; word++) begin
+      cpu_word_t   expected;
+      int unsigned left;
+      left            = octets - WORD_BYTES * word;
+      expected.sof    = (word == 0);
+      expected.eof    = (word == words - 1);
+      expected.data   = '0;
+      expected.bytes  = BYTES_W'(WORD_BYTES);
+      expected.status = RX_GOOD;
+      if (word < data_words) begin
+        expected.data = cpu_data(frame, word);
+        for (int lane = left; lane < WORD_BYTES; lane++) expected.data[8*lane+:8] = 8'h00;
+      end
+      if (expected.eof) begin
+        if (octets < HEADER_OCTETS) begin
+          expected.bytes  = BYTES_W'(left);
+          expected.status = RX_RUNT;
+        end else if (octets < PADDED_OCTETS) begin
+          expected.bytes = BYTES_W'(PADDED_OCTETS - WORD_BYTES * (words - 1));
+        end else begin
+          expected.bytes = BYTES_W'(left);
+        end
+      end
+      cpu_expected.push_back(expected);
+    end
+  endfunction
+
+  task automatic cpu_beat(logic [WORD_W-1:0] data, int unsigned octets, logic last);
+    s_axis_cpu_tvalid <= 1'b1;
+    s_axis_cpu_tdata  <= data;
+    s_axis_cpu_tkeep  <= WORD_BYTES'((1 << octets) - 1);
+    s_axis_cpu_tlast  <= last;
+    // tready does not depend on tvalid, so its settled value before the edge decides
+    @(negedge core_clk);
+    while (!s_axis_cpu_tready) @(negedge core_clk);
+    @(posedge core_clk);
+    s_axis_cpu_tvalid <= 1'b0;
+  endtask
+
+  // A frame held by the gap has its control beat taken when the gap runs out, and its first
+  // word follows one cycle later unless the control beat ends the frame.
+  task automatic cpu_send(int unsigned octets, bit held, int unsigned stall_word = 0,
+                          int unsigned stall = 0);
+    int unsigned frame;
+    int unsigned data_words;
+    frame = cpu_frames_sent;
+    cpu_frames_sent++;
+    cpu_expect(frame, octets);
+    data_words = (octets + WORD_BYTES - 1) / WORD_BYTES;
+    cpu_wait.push_back(held ? CPU_START_GAP + ((data_words == 0) ? 0 : 1) : 0);
+    cpu_beat(64'h0000_0000_0003_0003, WORD_BYTES, data_words == 0);
+    for (int unsigned word = 0; word < data_words; word++) begin
+      int unsigned left;
+      left = octets - WORD_BYTES * word;
+      if (word == stall_word && stall != 0) repeat (stall) @(posedge core_clk);
+      cpu_beat(cpu_data(frame, word), (left > WORD_BYTES) ? WORD_BYTES : left,
+               word == data_words - 1);
+    end
+  endtask
+
+  /* verilator lint_off BLKSEQ */  // testbench monitor
+  always @(posedge core_clk) begin
+    if (core_rst_n && cpu_inject.valid) begin
+      cpu_word_t expected;
+      if (cpu_inject.sof) cpu_word_index = 0;
+      if (cpu_expected.size() == 0) begin
+        fail("CPU word injected with none expected");
+      end else begin
+        expected = cpu_expected.pop_front();
+        checks++;
+        // An empty word carries no octets, so its data is not compared.
+        if (cpu_inject.sof !== expected.sof || cpu_inject.eof !== expected.eof ||
+            cpu_inject.bytes !== expected.bytes ||
+            (expected.bytes != 0 && cpu_inject.data !== expected.data) ||
+            (expected.eof && cpu_inject.status !== expected.status)) begin
+          fail($sformatf(
+               "CPU frame %0d word %0d: sof %b eof %b bytes %0d status %0d data %h",
+               cpu_frames_seen,
+               cpu_word_index,
+               cpu_inject.sof,
+               cpu_inject.eof,
+               cpu_inject.bytes,
+               cpu_inject.status,
+               cpu_inject.data
+               ));
+          fail($sformatf(
+               "  expected sof %b eof %b bytes %0d status %0d data %h",
+               expected.sof,
+               expected.eof,
+               expected.bytes,
+               expected.status,
+               expected.data
+               ));
+        end
+      end
+      if (cpu_inject.sof && cpu_header_cycle >= 0) begin
+        longint      gap;
+        int unsigned wanted;
+        gap    = cycle - cpu_header_cycle;
+        wanted = cpu_wait[cpu_frames_seen];
+        checks++;
+        if (gap < longint'(CPU_START_GAP) || (wanted != 0 && gap != longint'(wanted))) begin
+          fail($sformatf(
+               "CPU frame %0d starts %0d cycles after the header before, expected %0d",
+               cpu_frames_seen,
+               gap,
+               (wanted != 0) ? wanted : CPU_START_GAP
+               ));
+        end
+        if (gap < cpu_min_gap) cpu_min_gap = gap;
+      end
+      if (cpu_word_index <= 2) cpu_header_cycle = cycle;
+      cpu_word_index++;
+      if (cpu_inject.eof) cpu_frames_seen++;
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
+  // Back-to-back empty frames and one-beat runts, each held by the gap. Then a padded frame,
+  // a runt of two beats, a 60-octet frame whose third word comes late, and a long frame,
+  // each followed at once by an empty frame.
+  task automatic test_cpu_pace();
+    cpu_frames_seen  = 0;
+    cpu_word_index   = 0;
+    cpu_header_cycle = -1;
+    cpu_min_gap      = 1 << 30;
+    for (int frame = 0; frame < 8; frame++) cpu_send(0, frame != 0);
+    for (int frame = 0; frame < 6; frame++) cpu_send(1 + frame, 1'b1);
+    cpu_send(14, 1'b1);
+    cpu_send(0, 1'b1);
+    cpu_send(12, 1'b1);
+    cpu_send(0, 1'b1);
+    cpu_send(60, 1'b1, 2, 50);
+    cpu_send(0, 1'b1);
+    cpu_send(200, 1'b1);
+    cpu_send(0, 1'b1);
+    cpu_send(0, 1'b1);
+    repeat (2 * CPU_START_GAP) @(posedge core_clk);
+    checks++;
+    if (cpu_frames_seen != cpu_frames_sent || cpu_expected.size() != 0) begin
+      fail($sformatf(
+           "%0d CPU frames sent, %0d injected, %0d words left",
+           cpu_frames_sent,
+           cpu_frames_seen,
+           cpu_expected.size()
+           ));
+    end
+    $display("CPU frames: %0d sent, %0d injected, closest start %0d cycles after a header",
+             cpu_frames_sent, cpu_frames_seen, cpu_min_gap);
+  endtask
+
   // SEQUENCE
   string test_name;
 
@@ -426,9 +623,10 @@ module kt_host_tb #(
 
     case (test_name)
       "access": test_access();
-      "late":   test_late();
-      "reset":  test_reset();
-      default:  fail({"unknown test ", test_name});
+      "late": test_late();
+      "reset": test_reset();
+      "cpu_pace": test_cpu_pace();
+      default: fail({"unknown test ", test_name});
     endcase
 
     repeat (10) @(posedge core_clk);

@@ -1,11 +1,12 @@
-# Host testbench: AXI4-Lite against register bus responders, late answers and resets.
+# Host testbench: AXI4-Lite against register bus responders, late answers and resets, and
+# the start spacing of the CPU port.
 
 HOST_TB_DIR := $(BUILD)/vhost
 HOST_TB_RTL = $(shell cat rtl/host/kt_host.f)
 HOST_TB_CHK = $(wildcard rtl/host/*_chk.sv)
 HOST_TB_SOURCES := dv/tb/host/kt_host_tb_pkg.sv dv/tb/host/kt_host_tb_responder.sv \
 	dv/tb/host/kt_host_tb.sv
-HOST_TB_TESTS := access late reset
+HOST_TB_TESTS := access late reset cpu_pace
 
 TEST_TARGETS += test-host
 
