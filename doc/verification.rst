@@ -217,7 +217,8 @@ frame each before the traffic of the test starts.
      - Port 1's receive clock stops in an express frame that cuts an open pMAC frame and
        comes back 20 us later. Frames are sent to the port while it is down.
      - ``RX_CLOCK_OK`` and ``LINK_UP`` still set 450 ns after the stop and clear at
-       1.3 us, the host status and the link event follow, the cut frames are counted,
+       1.3 us, the host status, the scheduler's ``LINK_STATUS`` and the link event follow,
+       the cut frames are counted,
        frames to the port are decision drops, the link and verification come back, and
        every counter of every port equals the model
    * - ``short_gaps``

@@ -1485,6 +1485,7 @@ bool test_rx_clock_loss(Harness& h) {
   uint32_t late = h.read(status_address);
   uint32_t host_status = h.read(KT_WINDOW_HOST + KT_HOST_STATUS);
   uint32_t port_events = h.read(KT_WINDOW_HOST + KT_HOST_IRQ_PORT_STATUS);
+  uint32_t scheduler_links = h.read(KT_WINDOW_SCHED + KT_SCHED_LINK_STATUS);
   std::printf("receive clock loss: STATUS 0x%08x after 450 ns, 0x%08x after 1.3 us\n", early, late);
   if (!(early & KT_PORT_STATUS_RX_CLOCK_OK) || !(early & KT_PORT_STATUS_LINK_UP)) {
     h.error("the clock was declared lost before 708 ns");
@@ -1497,6 +1498,7 @@ bool test_rx_clock_loss(Harness& h) {
   if ((host_status >> (KT_HOST_STATUS_PORT_UP_SHIFT + port)) & 1u) {
     h.error("host STATUS shows the port up");
   }
+  if ((scheduler_links >> port) & 1u) h.error("the scheduler's LINK_STATUS shows the port up");
   if (!((port_events >> KT_HOST_IRQ_PORT_SHIFT(port)) & KT_PORT_EVENT_LINK)) {
     h.error("no link event for the lost clock");
   }
@@ -1521,6 +1523,9 @@ bool test_rx_clock_loss(Harness& h) {
   std::printf("receive clock loss: up again %.2f us after the clock returned, STATUS 0x%08x\n",
               static_cast<double>(h.now_ps() - restarted_ps) / 1e6, back);
   if (!(back & KT_PORT_STATUS_RX_CLOCK_OK)) h.error("RX_CLOCK_OK not back with the clock");
+  if (!((h.read(KT_WINDOW_SCHED + KT_SCHED_LINK_STATUS) >> port) & 1u)) {
+    h.error("the scheduler's LINK_STATUS does not show the port up again");
+  }
   if (side.raw_in.empty()) h.error("the port took longer than the partner's silence");
 
   // Verification restarts with the link, and traffic flows both ways again
