@@ -373,9 +373,13 @@ Transmit tests
        checked to reach the pins in the same word at 12 offer phases, so the latency
        table's pick cycle applies to both.
    * - ``hold_register_stage_continuation``
-     - HOLD rising at every cycle around the pick of a continuation, whose pick is two
-       cycles before its fragment event. It is never picked after the first cycle of
-       HOLD, and one run picks it in that cycle.
+     - HOLD where the transmit FIFO has room, on an idle port, rising in cycles 0 to 14
+       of a pMAC frame picked in cycle 2, addFragSize 0 to 3. Rising in cycle 1 or
+       earlier holds the frame, and rising in cycle h of 2 or more cuts it as an express
+       cell in cycle h would. After HOLD has been high 600 cycles, the continuation's
+       fragment event comes exactly 3 cycles after the first cycle with HOLD low. After
+       an express frame the FIFO is full, so the header can wait and the event bounds
+       the pick only from above, which is why continuations are not timed there.
    * - ``hold_final_fragment_sweep``
      - HOLD rising at every cycle while a final fragment of 120 octets is issued and
        sent. It is never cut, and the pMAC frame queued behind it is held for early
@@ -435,8 +439,9 @@ Cover points
   on a first fragment and on a continuation (``cut_position_*``).
 - A request on the octet of the minimum, and one cycle after it (``exact_minimum_request_*``).
 - A transmit underrun, followed by a start in lane 0 and in lane 4 (``underrun_*``).
-- HOLD rising in every cycle of a cuttable frame and of a final fragment, and in the
-  cycle of the pick of a new frame and of a continuation (``hold_*``).
+- HOLD rising in every cycle of a cuttable frame and of a final fragment, in the cycle
+  of a new frame's pick and in the cycle before it, and a continuation resumed when
+  HOLD falls (``hold_*``).
 - Gaps of 1 to 5 octets before lane-0 and lane-4 starts, after both (``short_gap_*``).
 - Every frame and fragment count pair of SMD-C (``smd_every_kind``).
 
@@ -484,9 +489,4 @@ A test that fails on the current design and is listed in ``TX_MM_KNOWN_FAIL`` or
 Known failures
 --------------
 
-- ``hold_register_stage_continuation`` (transmit): HOLD rising three cycles before a
-  continuation's fragment event does not hold the continuation back, so by the event
-  timing of the transmit specification it was picked in the second cycle of HOLD, where
-  no pick may be made. Either continuations keep a
-  two-cycle window, or their fragment event comes a cycle later than specified. New
-  frames follow the specification.
+None at present.

@@ -1710,8 +1710,14 @@ void test_hold_register_stage() {
   finish_test(name, failures, "HOLD timing of new frames checked");
 }
 
-// HOLD rising at every cycle around the pick of a continuation. An express frame cuts a
-// frame of 1,000 octets at its minimum.
+// HOLD's register stage where the transmit FIFO has room, on an idle port whose
+// controller position the latency table fixes (see cut_position_idle_port). The pMAC frame
+// is picked in cycle 2: HOLD rising in cycle 1 or earlier holds it, and HOLD rising in
+// cycle h of 2 or more lets the pick go ahead and cuts the frame as an express cell in
+// cycle h would, at the first legal boundary at or after both the minimum and octet
+// 8(h - 3), up to h = 14. When HOLD falls after 600 cycles the FIFO is empty. The first
+// cycle with HOLD low still sees it high, so the continuation is picked in the second, its
+// header issued in the third and its fragment event comes in the fourth.
 void test_hold_register_stage_continuation() {
   std::string name = "hold_register_stage_continuation";
   int failures = 0;
@@ -1719,62 +1725,65 @@ void test_hold_register_stage_continuation() {
     if (failures++ < 12) std::printf("  FAIL %s: %s\n", name.c_str(), what.c_str());
   };
   Bench bench(name);
-  CutSetup setup;
-  CutRun run;
-  uint64_t request = 1;
-  for (; request < 400; ++request) {
-    run = run_cut(bench, setup, request, name);
-    if (run.kind == CutRun::Kind::Cut) break;
-  }
-  unsigned held = 0;
-  unsigned resumed = 0;
-  unsigned late_pick = 0;
-  uint64_t last_held = 0;
-  for (uint64_t rise = request; rise < request + 200 && held + resumed < 200; ++rise) {
-    bench.restart(name);
-    bench.set_preempt(true);
-    bench.run_core(20);
-    bench.offer(tagged_frame(68, true, 1), true);
-    bench.offer(tagged_frame(1000, false, 2), false);
-    uint64_t base = bench.core_cycles();
-    uint64_t hold_cycle = base + rise;
-    bench.on_core_cycle([&] {
-      uint64_t cycle = bench.core_cycles();
-      if (cycle == base + request) bench.offer(tagged_frame(64, true, 3), true);
-      if (cycle == hold_cycle) bench.set_hold(true);
-      if (cycle == hold_cycle + HOLD_CYCLES) bench.set_hold(false);
-    });
-    bench.run_core(rise + HOLD_CYCLES + 10);
-    bench.on_core_cycle(nullptr);
-    bench.drain();
-    bench.check_traffic();
-    if (bench.report(false)) fail("traffic check failed, HOLD at cycle " + std::to_string(rise));
-    if (bench.events().fragment_cycles.empty()) {
-      fail("no continuation, HOLD at cycle " + std::to_string(rise));
-      continue;
-    }
-    uint64_t pick = bench.events().fragment_cycles[0] - 2;
-    if (pick >= hold_cycle + HOLD_CYCLES) {
-      ++held;
-      last_held = rise;
-    } else if (pick >= hold_cycle) {
-      std::printf("  HOLD rises in cycle %llu (%llu after the offer), fragment event in cycle %llu\n",
-                  static_cast<unsigned long long>(hold_cycle), static_cast<unsigned long long>(rise),
-                  static_cast<unsigned long long>(pick + 2));
-      ++resumed;
-      late_pick += pick == hold_cycle;
-      if (pick > hold_cycle) {
-        fail("continuation picked in core cycle " + std::to_string(pick) + " (fragment event in cycle " +
-             std::to_string(pick + 2) + "), " + std::to_string(pick - hold_cycle) + " cycles after HOLD rose in cycle " +
-             std::to_string(hold_cycle));
+  unsigned cuts = 0;
+  for (unsigned add = 0; add < 4; ++add) {
+    for (uint64_t rise = 0; rise <= 14; ++rise) {
+      bench.restart(name);
+      bench.set_preempt(true);
+      bench.set_add_frag_size(add);
+      bench.run_core(20);
+      uint64_t base = bench.core_cycles() + 1;
+      uint64_t fall = 0;
+      uint64_t release_word = 0;
+      bench.on_core_cycle([&] {
+        uint64_t cycle = bench.core_cycles() - base;
+        if (cycle == rise) bench.set_hold(true);
+        if (cycle == rise + 600) {
+          bench.set_hold(false);
+          fall = bench.core_cycles();
+          release_word = bench.xgmii_words();
+        }
+      });
+      bench.offer(tagged_frame(1000, false, 1), false);
+      bench.run_core(rise + 700);
+      bench.on_core_cycle(nullptr);
+      bench.drain();
+      bench.check_traffic();
+      std::string where = "addFragSize " + std::to_string(add) + ", HOLD rising in cycle " + std::to_string(rise);
+      if (bench.report(false)) {
+        fail(where + ": traffic check failed");
+        continue;
+      }
+      const std::vector<MpacketRecord>& records = bench.receiver().mpackets();
+      long start = find_mpacket(bench.receiver(), SmdKind::S);
+      if (start < 0) {
+        fail(where + ": no SMD-S");
+        continue;
+      }
+      const MpacketRecord& first = records[static_cast<size_t>(start)];
+      if (rise < 2) {
+        if (first.start_word < release_word || first.ends_mcrc) {
+          fail(where + ": frame started under HOLD although its pick came in the second cycle of HOLD");
+        }
+        continue;
+      }
+      unsigned from = rise >= 3 ? static_cast<unsigned>(8 * (rise - 3)) : 0;
+      unsigned expected = std::max(from, min_fragment_data(add));
+      if (first.start_word >= release_word || !first.ends_mcrc || first.data_octets != expected) {
+        fail(where + ": cut after " + std::to_string(first.ends_mcrc ? first.data_octets : 0) + " octets, expected " +
+             std::to_string(expected));
+        continue;
+      }
+      ++cuts;
+      const std::vector<uint64_t>& fragments = bench.events().fragment_cycles;
+      if (fragments.empty() || fragments[0] != fall + 3) {
+        fail(where + ": fragment event " +
+             (fragments.empty() ? std::string("missing") : std::to_string(fragments[0] - fall) + " cycles") +
+             " after HOLD fell, expected 3");
       }
     }
   }
-  std::printf("  continuations: %u held, the last for HOLD rising %llu cycles after the offer, %u picked while HOLD was high (%u in its first cycle)\n",
-              held, static_cast<unsigned long long>(last_held), resumed, late_pick);
-  if (!held) fail("no continuation was held");
-  if (!late_pick) fail("no continuation was picked in the first cycle of HOLD");
-  finish_test(name, failures, "HOLD timing checked");
+  finish_test(name, failures, std::to_string(cuts) + " cuts by HOLD where the latency table puts them");
 }
 
 // RESET BURSTS

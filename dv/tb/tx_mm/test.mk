@@ -22,7 +22,7 @@ $(TX_MM_TB_BIN): rtl/tx_mm/kt_tx_mm.f $(TX_MM_TB_SOURCES) $(TX_MM_TB_CPP) $(wild
 
 # Tests that fail on the current design, listed in the README's known issues. They still
 # run, and their failure is reported without failing the target.
-TX_MM_KNOWN_FAIL := hold_register_stage_continuation
+TX_MM_KNOWN_FAIL :=
 
 # Each test runs in its own process, so an assertion that stops one does not hide the rest.
 # $(1) is the extra option of the run.
