@@ -1,5 +1,6 @@
 #include <cstdint>
 #include <cstdio>
+#include <deque>
 #include <random>
 #include <string>
 #include <vector>
@@ -268,6 +269,70 @@ void test_receiver_reset() {
   expect(aborted == 1 && discarded == 1, "reset aborts the express frame and discards the open reassembly");
 }
 
+// Boundaries of the cut rule for 8-octet words, for a few frames worked by hand.
+void test_word_cut_points() {
+  expect(word_cut_points(0, 119, 0).empty(), "123 octets: no boundary");
+  expect(word_cut_points(0, 120, 0) == std::vector<unsigned>{60}, "124 octets: after octet 59 only");
+  expect(word_cut_points(0, 126, 0) == std::vector<unsigned>({60, 64}), "130 octets: after octets 59 and 63");
+  expect(word_cut_points(0, 126, 1).empty(), "130 octets, addFragSize 1: no boundary");
+  std::vector<unsigned> continuation = word_cut_points(60, 300, 0);
+  expect(!continuation.empty() && continuation.front() == 120 && continuation.back() == 240 &&
+             continuation.size() == 16,
+         "continuation from octet 60: 120 to 240 in steps of 8");
+  expect(cut_legal(0, 996, 3, 252) && !cut_legal(0, 996, 3, 248) && !cut_legal(0, 996, 0, 940),
+         "legal boundaries: the minimum and 64 octets left");
+}
+
+// With the lane shift on, a lane-0 start 4 octets after the /T/ of an mPacket that
+// started in lane 4 loses that /T/, so the first mPacket ends with a code error.
+void test_lane_shift() {
+  for (int shift = 0; shift < 2; ++shift) {
+    MmReceiver rx;
+    rx.set_lane_shift(shift != 0);
+    Frame first = make_frame(72, 1);
+    Frame second = make_frame(80, 2);
+    std::vector<uint8_t> octets(4, XGMII_IDLE);
+    std::vector<bool> control(4, true);
+    auto mpacket = [&](const Frame& frame) {
+      std::vector<uint8_t> body = frame.octets;
+      append_check(body, crc32_of(frame.octets));
+      octets.push_back(XGMII_START);
+      control.push_back(true);
+      for (int index = 0; index < 6; ++index) {
+        octets.push_back(PREAMBLE_OCTET);
+        control.push_back(false);
+      }
+      octets.push_back(SMD_E);
+      control.push_back(false);
+      for (uint8_t value : body) {
+        octets.push_back(value);
+        control.push_back(false);
+      }
+      octets.push_back(XGMII_TERM);
+      control.push_back(true);
+    };
+    mpacket(first);  // /S/ at 4, /T/ at 84
+    for (int index = 0; index < 3; ++index) {
+      octets.push_back(XGMII_IDLE);
+      control.push_back(true);
+    }
+    mpacket(second);  // /S/ at 88, lane 0
+    while (octets.size() % 8 || octets.size() < 256) {
+      octets.push_back(XGMII_IDLE);
+      control.push_back(true);
+    }
+    for (size_t base = 0; base < octets.size(); base += 8) {
+      XgmiiWord word;
+      for (unsigned lane = 0; lane < 8; ++lane) word.set(lane, octets[base + lane], control[base + lane]);
+      rx.step(word);
+    }
+    const std::deque<RxFrame>& frames = rx.frames();
+    bool as_expected = frames.size() == 2 && frames[0].status == (shift ? RxStatus::Code : RxStatus::Good) &&
+                       frames[1].status == RxStatus::Good;
+    expect(as_expected, shift ? "lane shift: /T/ lost before a lane-0 start" : "no lane shift: both frames good");
+  }
+}
+
 }  // namespace
 
 int main() {
@@ -277,6 +342,8 @@ int main() {
   test_faults();
   test_repeater();
   test_receiver_reset();
+  test_word_cut_points();
+  test_lane_shift();
   std::printf("%d passed, %d failed\n", passes, failures);
   return failures ? 1 : 0;
 }
