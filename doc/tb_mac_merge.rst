@@ -467,7 +467,7 @@ Running
      - code distance test
      - yes
    * - ``test-mm_model``
-     - the model in loopback, with faults and a repeater, no RTL
+     - the model in loopback, with faults and a repeater, and its cut rule and lane shift, no RTL
      - yes
    * - ``test-rx_mm``, ``test-tx_mm``
      - every test above, one process each, after a build of 10 s. The transmit tests
