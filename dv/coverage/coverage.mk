@@ -49,13 +49,13 @@ coverage-annotate:
 define cov_keep
 	@mkdir -p $(COV_DAT) $(COV_BUILD)/failed; \
 	if $(3); then \
-		echo "PASS: cov_$(1)_$(2)"; \
+		echo "PASS: cov_$(1)_$(2) ($$$$SECONDS s)"; \
 		for file in $(COV_BUILD)/$(1)/run/$(2).dat $(COV_BUILD)/$(1)/run/$(2).*.dat; do \
 			test -f $$$$file && mv $$$$file $(COV_DAT)/$(1)__$$$$(basename $$$$file); \
 		done; \
 		echo "$(1) $(2) pass" > $(COV_BUILD)/$(1)/run/$(2).status; \
 	else \
-		echo "FAIL: cov_$(1)_$(2)"; \
+		echo "FAIL: cov_$(1)_$(2) ($$$$SECONDS s)"; \
 		mv $(COV_BUILD)/$(1)/run/$(2).dat $(COV_BUILD)/$(1)/run/$(2).*.dat $(COV_BUILD)/failed/ \
 			2> /dev/null || true; \
 		echo "$(1) $(2) fail" > $(COV_BUILD)/$(1)/run/$(2).status; \
@@ -77,7 +77,7 @@ $(COV_TOP_BIN): $(TOP_RTL) $(TOP_TB_SOURCES) $(TOP_MODEL_SOURCES) $(TOP_HEADERS)
 		$(COV_HOOK) \
 		$(addprefix $(CURDIR)/,$(TOP_TB_SOURCES) $(TOP_MODEL_SOURCES)) \
 		-CFLAGS "-std=c++17 $(TOP_INCLUDES) -DKT_NUM_PORTS=6 -DKT_NUM_CELLS=16384" \
-		-LDFLAGS -lz > $(COV_TOP_DIR)/p6_c16384/build.log 2>&1 || \
+		-LDFLAGS -lz > $(COV_TOP_DIR)/p6_c16384/build.log 2>&1 && echo "cov_top_build: $$SECONDS s" || \
 		{ grep -m 30 -E 'Error|error' $(COV_TOP_DIR)/p6_c16384/build.log; echo "FAIL: cov_top_build"; exit 1; }
 
 # cov_top_run(test, options, run name)
@@ -106,7 +106,7 @@ $(COV_BUILD)/$(1)/V$(2): $(filter %.sv %.f %.cpp,$(3)) $(COV_DIR)/kt_cov_dump.sv
 	@mkdir -p $(COV_BUILD)/$(1)
 	$(VERILATOR) $(COV_FLAGS) --cc --exe --build -Mdir $(COV_BUILD)/$(1) \
 		--top-module $(2) +define+KT_COV_TOP=$(2) $(3) $(COV_HOOK) -CFLAGS "$(4)" $(5) \
-		> $(COV_BUILD)/$(1)/build.log 2>&1 || \
+		> $(COV_BUILD)/$(1)/build.log 2>&1 && echo "cov_$(1)_build: $$$$SECONDS s" || \
 		{ grep -m 30 -E 'Error|error' $(COV_BUILD)/$(1)/build.log; echo "FAIL: cov_$(1)_build"; exit 1; }
 endef
 
@@ -119,14 +119,15 @@ coverage-$(1): $(2)
 	@tests=$$$$($(2) --list); test -n "$$$$tests" || { echo "FAIL: cov_$(1) lists no test"; exit 1; }; \
 	for test in $$$$tests; do \
 		run=$(COV_BUILD)/$(1)/run/$$$$test; \
+		SECONDS=0; \
 		if KT_COV_FILE=$$$$run $(2) --test=$$$$test > $$$$run.log 2>&1; then \
-			echo "PASS: cov_$(1)_$$$$test"; echo "$(1) $$$$test pass" > $$$$run.status; \
+			echo "PASS: cov_$(1)_$$$$test ($$$$SECONDS s)"; echo "$(1) $$$$test pass" > $$$$run.status; \
 			for file in $$$$run.*.dat; do \
 				test -f $$$$file && mv $$$$file $(COV_DAT)/$(1)__$$$$(basename $$$$file); \
 			done; \
 		else \
 			verdict=fail; [[ " $(3) " != *" $$$$test "* ]] || verdict=known; \
-			echo "FAIL: cov_$(1)_$$$$test ($$$$verdict)"; echo "$(1) $$$$test $$$$verdict" > $$$$run.status; \
+			echo "FAIL: cov_$(1)_$$$$test ($$$$verdict, $$$$SECONDS s)"; echo "$(1) $$$$test $$$$verdict" > $$$$run.status; \
 			mv $$$$run.*.dat $(COV_BUILD)/failed/ 2> /dev/null || true; \
 		fi; \
 	done
@@ -155,7 +156,7 @@ $(COV_CLS_DIR)/Vkt_classifier_tb: $(CLS_TB_DEPS) $(COV_DIR)/kt_cov.vlt
 	@mkdir -p $(COV_CLS_DIR)
 	$(VERILATOR) $(COV_FLAGS) --binary --top-module kt_classifier_tb \
 		-GNUM_PORTS=6 -Mdir $(COV_CLS_DIR) -Idv/tb/classifier $(CLS_TB_RTL) $(CLS_TB_CHK) \
-		$(CLS_TB_SOURCES) > $(COV_CLS_DIR)/build.log 2>&1 || \
+		$(CLS_TB_SOURCES) > $(COV_CLS_DIR)/build.log 2>&1 && echo "cov_classifier_build: $$SECONDS s" || \
 		{ grep -m 30 -E 'Error|error' $(COV_CLS_DIR)/build.log; echo "FAIL: cov_classifier_build"; exit 1; }
 
 define cov_cls_run
@@ -182,7 +183,8 @@ $(COV_BM_DIR)/Vkt_bm_tb_top: $(BM_TB_SOURCES) $(BM_TB_INCLUDES) rtl/bm/kt_bm.f $
 	@mkdir -p $(COV_BM_DIR)
 	$(VERILATOR) $(COV_BM_FLAGS) --binary --top-module kt_bm_tb_top -I$(BM_TB_DIR) \
 		-GNUM_PORTS=6 -GNUM_CELLS=4096 -Mdir $(COV_BM_DIR) $(BM_TB_RTL) $(BM_TB_CHK) \
-		$(COV_COVER_BM) $(BM_TB_SOURCES) > $(COV_BM_DIR)/build.log 2>&1 || \
+		$(COV_COVER_BM) $(BM_TB_SOURCES) > $(COV_BM_DIR)/build.log 2>&1 && \
+		echo "cov_bm_build: $$SECONDS s" || \
 		{ tail -n 30 $(COV_BM_DIR)/build.log; echo "FAIL: cov_bm_build"; exit 1; }
 
 define cov_bm_run

@@ -173,6 +173,20 @@ def main():
                 if unit:
                     benches[unit].add(bench)
 
+    # Benches that hit each cover point
+    cover_benches = collections.defaultdict(set)
+    cover_pattern = re.compile(r"\x01page\x02" + re.escape(COVER_PAGE))
+    for path in data:
+        bench = os.path.basename(path).split("__", 1)[0]
+        with open(path, encoding="utf-8", errors="surrogateescape") as handle:
+            for text in handle:
+                if cover_pattern.search(text):
+                    match = re.match(r"^C '(.*)' (\d+)$", text.rstrip("\n"))
+                    if match and int(match.group(2)) > 0:
+                        fields = parse_key(match.group(1))
+                        module = fields["page"][len("v_user/"):]
+                        cover_benches[(module, fields.get("o", ""))].add(bench)
+
     # COLLECT
     # A point counts as hit when any instance hit it, so the figures are per source line.
     branches = collections.defaultdict(int)
@@ -273,11 +287,12 @@ def main():
     # COVER POINTS
     missed = [(module, name) for (module, _, name), count in sorted(covers.items()) if count == 0]
     if covers:
-        cover_rows = [(module, name, str(count), "hit" if count else "MISSED")
+        cover_rows = [(module, name, str(count), "hit" if count else "MISSED",
+                       ", ".join(sorted(cover_benches[(module, name)])))
                       for (module, _, name), count in sorted(covers.items())]
-        cover_header = ("Module", "Cover point", "Count", "State")
+        cover_header = ("Module", "Cover point", "Count", "State", "Benches")
         cover_widths = [max(len(row[column]) for row in cover_rows + [cover_header])
-                        for column in range(4)]
+                        for column in range(5)]
         cover_rule = "  ".join("=" * width for width in cover_widths)
 
         def cover_row(row):
