@@ -371,7 +371,7 @@ slowing the run. Without the tests from ``reset_bursts`` to ``host_registers``,
 ``test-top`` took under two minutes on eight cores, builds included, and about six minutes
 of processor time. Those eleven tests add about ten minutes of processor time, measured one
 run at a time on a loaded machine, and the longest of them (``corners``) takes about two
-minutes.
+minutes. ``make -j3 test-top`` took 9.4 minutes on a loaded machine, builds included.
 The full sweep regenerates its pcap file with the generator, so it needs scapy.
 
 Results
@@ -418,11 +418,12 @@ latency of 323 ns.
    * - ``reset_bursts``
      - 96 resets, 96 reads (every one OKAY) and 216 frames offered at a release. Port 2
        counted 192 good frames against 198 in the shadow receiver (40 uncertain) and 6
-       aborts against 24. 1,128 frames received, 1,056 delivered, 52 drops counted (12
-       receive errors, 19 decision, 21 drain), 20 ``TX_ABORTS``, 13 frames cut on the
-       wire. Seeds 2 and 3 pass as well.
+       aborts against 24. 1,128 frames received, 1,056 delivered, 51 drops counted (12
+       receive errors, 19 decision, 20 drain), 21 ``TX_ABORTS``, 13 frames cut on the
+       wire. Seeds 2 to 7 pass as well.
    * - ``core_reset_bursts``
-     - 8 resets, 8 reads answered with the identifier, no mPacket after the burst
+     - 8 resets, 8 reads answered with the identifier, no mPacket after the burst. Seeds
+       2 and 3 pass as well.
    * - ``rx_clock_loss``
      - Status 0x000134F9 450 ns after the stop and 0x00001058 at 1.3 us, the link back
        within the 1 us polling step, 4 decision drops as in the model, every counter equal
