@@ -516,7 +516,17 @@ Known failures
 --------------
 
 No run of ``test-top`` fails against the design, and ``smoke`` passes on every
-start-state seed from 1 to 16.
+start-state seed from 1 to 16. A test that fails on the design is listed in
+``TOP_KNOWN_FAIL`` in ``dv/tb/top/test.mk``. It still runs and prints ``RESULT
+KNOWN-FAIL`` without failing the target. The list is empty.
+
+``reset_bursts`` (seeds 1 to 7) and ``core_reset_bursts`` (seeds 1 to 3) did not show the
+clock-crossing FIFO's reset handshake failure that the formal proof of the FIFO finds. That
+case needs the write side to push a word within a few far-clock edges of a second reset
+of the read side. At the ports the transmit FIFO's writer pushes only once the port is up
+again, and after a core reset the receive front end is parked because every port is
+disabled, so the tests may not reach it. Both tests also passed with the redesigned FIFO
+of the working tree before it was committed.
 
 What the harness does not check yet:
 
