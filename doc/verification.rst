@@ -525,8 +525,7 @@ clock-crossing FIFO's reset handshake failure that the formal proof of the FIFO 
 case needs the write side to push a word within a few far-clock edges of a second reset
 of the read side. At the ports the transmit FIFO's writer pushes only once the port is up
 again, and after a core reset the receive front end is parked because every port is
-disabled, so the tests may not reach it. Both tests also passed with the redesigned FIFO
-of the working tree before it was committed.
+disabled, so the tests may not reach it.
 
 What the harness does not check yet:
 
