@@ -221,6 +221,12 @@ frame each before the traffic of the test starts.
        the cut frames are counted,
        frames to the port are decision drops, the link and verification come back, and
        every counter of every port equals the model
+   * - ``rx_clock_core_reset``
+     - A core reset while port 1's receive clock is stopped, the clock started 5 us after
+       ``INIT_DONE``, then a new set-up and traffic
+     - ``RX_READY`` clear on port 1 and set on a port with its clock until the clock runs
+       again, then set, and after the set-up traffic is lossless and every counter equals
+       the model
    * - ``short_gaps``
      - Raw express frames on port 0 with gaps of 1 to 8 octets before starts in lane 0 and
        lane 4, after starts in either lane, two passes
@@ -369,9 +375,10 @@ target fails when any test fails or the decoder finds a bad FCS. The harness is 
 at ``-O1``, which halves the build time of the full switch against ``-O2`` without
 slowing the run. Without the tests from ``reset_bursts`` to ``host_registers``,
 ``test-top`` took under two minutes on eight cores, builds included, and about six minutes
-of processor time. Those eleven tests add about ten minutes of processor time, measured one
+of processor time. Those twelve tests add about ten minutes of processor time, measured one
 run at a time on a loaded machine, and the longest of them (``corners``) takes about two
-minutes. ``make -j3 test-top`` took 9.4 minutes on a loaded machine, builds included.
+minutes. ``make -j3 test-top`` took 9.4 minutes on a loaded machine, builds included,
+before ``rx_clock_core_reset`` was added.
 The full sweep regenerates its pcap file with the generator, so it needs scapy.
 
 Results
@@ -427,6 +434,9 @@ latency of 323 ns.
    * - ``rx_clock_loss``
      - Status 0x000134F9 450 ns after the stop and 0x00001058 at 1.3 us, the link back
        within the 1 us polling step, 4 decision drops as in the model, every counter equal
+   * - ``rx_clock_core_reset``
+     - Port 1 status 0x00001050 with its clock stopped, 0x00001058 on port 0, ``RX_READY``
+       set within 5 us of the clock's return
    * - ``short_gaps``
      - 66 frames, 16 gaps under 5 octets before a lane-4 start and 16 before a lane-0
        start, 8 frames lost as code errors on both sides
@@ -485,6 +495,8 @@ fails.
      - ``core_reset_bursts``
    * - The receive clock lost in mid-frame with a pMAC frame open, and its return
      - ``rx_clock_loss``
+   * - A core reset while a receive clock is stopped
+     - ``rx_clock_core_reset``
    * - A /T/ dropped before a lane-0 start after a lane-4 start, and gaps under 5 octets
        before a lane-4 start received whole
      - ``short_gaps``

@@ -1554,6 +1554,71 @@ bool test_rx_clock_loss(Harness& h) {
   return h.errors() == 0;
 }
 
+// A core reset while the receive clock of one port is stopped. That port's FIFO handshake
+// cannot finish, so RX_READY stays low until the clock runs again.
+bool test_rx_clock_core_reset(Harness& h) {
+  if (!bring_up(h, false)) return false;
+  prime(h);
+  unsigned ports = h.ports();
+  const unsigned port = 1;
+  h.stop_rx_clock(port);
+  h.side(port).shadow.reset();
+  h.run_ns(2000);
+
+  for (unsigned index = 0; index <= ports; ++index) h.model().set_unsure(index, true);
+  for (unsigned index = 0; index < ports; ++index) {
+    h.side(index).output_abort_allowed = true;
+    h.side(index).input_uncertain = true;
+    h.model().port(index).enabled = false;
+    h.model().set_link(index, false);
+  }
+  h.model().fdb().clear_learned();
+  h.set_core_reset(true);
+  h.run_ns(200);
+  h.set_core_reset(false);
+  if (!regs::wait_init(h, 200000)) h.error("no INIT_DONE after the core reset");
+  h.drain(20000);
+  for (unsigned index = 0; index <= ports; ++index) h.model().set_unsure(index, false);
+  for (unsigned index = 0; index < ports; ++index) {
+    h.side(index).output_abort_allowed = false;
+    h.side(index).input_uncertain = false;
+  }
+
+  uint32_t stopped = h.read(port_reg(port, KT_PORT_STATUS));
+  uint32_t running = h.read(port_reg(0, KT_PORT_STATUS));
+  h.run_ns(5000);
+  uint32_t still = h.read(port_reg(port, KT_PORT_STATUS));
+  h.start_rx_clock(port);
+  bool ready = h.run_until(
+      [&] { return (h.read(port_reg(port, KT_PORT_STATUS)) & KT_PORT_STATUS_RX_READY) != 0; }, 5000);
+  std::printf("receive clock and core reset: STATUS 0x%08x with the clock stopped, 0x%08x on a "
+              "port with its clock, RX_READY %s after the clock returned\n",
+              stopped, running, ready ? "set" : "not set");
+  if ((stopped | still) & KT_PORT_STATUS_RX_READY) h.error("RX_READY set without a receive clock");
+  if (!(running & KT_PORT_STATUS_RX_READY)) h.error("RX_READY not set on a port with its clock");
+  if (!ready) h.error("RX_READY not set once the clock returned");
+
+  // Set up again and check that every port runs clean
+  for (unsigned index = 0; index < ports; ++index) {
+    regs::express_queues(h, index, EXPRESS_CLASSES);
+  }
+  regs::apply(h);
+  for (unsigned index = 0; index < ports; ++index) {
+    regs::port_enable(h, index, true);
+    h.model().port(index).enabled = true;
+  }
+  if (!regs::wait_links(h, 100000)) h.error("links did not come back");
+  for (unsigned index = 0; index < ports; ++index) h.model().set_link(index, true);
+  uint64_t lost_before = h.skipped();
+  CounterSnapshot before = snapshot(h);
+  prime(h);
+  background(h, 10, ports);
+  h.drain(400000);
+  compare_counters(h, before);
+  if (h.skipped() != lost_before) h.error("frames lost after the clock returned");
+  return h.errors() == 0;
+}
+
 // SHORT GAPS
 
 // Raw express frames whose gaps run from 1 to 8 octets, with the next start in lane 0 or
@@ -2629,6 +2694,7 @@ const std::vector<TestCase>& test_cases() {
       {"reset_bursts", test_reset_bursts},
       {"core_reset_bursts", test_core_reset_bursts},
       {"rx_clock_loss", test_rx_clock_loss},
+      {"rx_clock_core_reset", test_rx_clock_core_reset},
       {"short_gaps", test_short_gaps},
       {"cpu_stream", test_cpu_stream},
       {"thresholds", test_thresholds},
