@@ -182,6 +182,47 @@ The injection context can carry a word every cycle. That is 2.3 times the line r
 port, and the buffer manager's write arbiter and staging FIFOs take it, since the contexts
 of the Ethernet ports together need less than half of its cell writes.
 
+Start gap
+~~~~~~~~~
+
+The classifier writes one header record for every CPU frame into a queue of 4, and a record
+that finds the queue full is lost, after which every CPU frame would get the decision of
+the frame behind it. The record is written at the frame's first word if the frame ends
+there, and otherwise at its second or third word. So ``kt_host_cpu_in`` holds
+``s_axis_cpu_tready`` low for a control beat until 38 cycles have passed since the third
+injected word of the frame before, or its last word if it had fewer. Nothing is dropped,
+and the stream only waits. Back to back, frames of 60 octets start every 41 cycles
+(8.8 million a second) where the pad state alone would allow 9, and frames of 40 data beats
+or more (313 octets) are not slowed at all. The port carries LLDP and PTP, far below either
+rate.
+
+The gap is ``4P+6`` cycles for ``P`` ports, taken at 8 ports so that one value serves
+every build. It rests on the classifier's arbiter alone, so it holds for any traffic on the
+Ethernet contexts, even faster than the MAC Merge can deliver.
+
+* The arbiter grants one record per cycle, round robin, except while the SA queue holds 4
+  or more requests. The CPU context has the highest index, so while it has a record
+  waiting every other context is granted at most once before it.
+* A port grant makes at most a DA and an SA lookup three cycles later, and a CPU grant at
+  most a DA lookup. The lookup port does one per cycle. While the arbiter is paused the
+  SA queue is not empty, so the lookup port is busy.
+* Over a stretch in which the CPU has a record waiting, every cycle is a lookup or an idle
+  lookup cycle. The lookups are at most those left over at the start (7 queued SA requests
+  and 3 grants in flight) plus those of the grants in the stretch. An idle cycle more than
+  three cycles in follows a grant that made no DA lookup. A port grant therefore costs at
+  most 2 cycles and a CPU grant 1, plus 16 for the start. A stretch with ``k`` CPU grants
+  lasts at most ``(4P+1)k + 4P + 16`` cycles, and a waiting CPU record is granted within
+  ``4P+16`` cycles.
+* A record is lost only if the four before it are all still queued. The oldest of them was
+  written at least four gaps earlier and has waited behind at most 3 CPU grants, which
+  takes at most ``16P+19`` cycles, plus 2 until its pop is counted. Four gaps of ``4P+6``
+  are longer than that (152 against 149 cycles at 8 ports).
+
+The bound checker asserts the gap on the injection side, and the ``cpu_pace`` test below
+checks it. The classifier proof's ``cpu_burst`` task checks the grant wait of ``4P+16``
+cycles at 2 ports (``doc/formal.rst``). The queue argument itself is not proved, because
+five records at the gap need more steps than a bounded run can take.
+
 Requests that meet
 ------------------
 
@@ -224,14 +265,15 @@ The checkers are bound to the submodules and listed only for simulation.
        contiguous ``tkeep`` on the last, no frame ending on its metadata beat
    * - ``kt_host_cpu_in_chk``
      - No ready in reset or before initialization, start and end of frame in order, full
-       words before the last, a good frame between 60 and 1,518 stored octets
+       words before the last, a good frame between 60 and 1,518 stored octets, a frame
+       start at least 38 cycles after the third word, or the last, of the frame before
 
 The CPU port is verified at the top level, through the register port and both CPU
 streams, as the verification plan describes, with these checkers bound.
 
-The register access has a testbench of its own in ``dv/tb/host`` (``make test-host``). It
-drives ``kt_host`` with two ports over AXI4-Lite and puts a responder model on every unit
-window. A responder answers its requests in order after a delay that the test sets, and
+The register access and the start gap of the CPU port have a testbench of their own in
+``dv/tb/host`` (``make test-host``). It drives ``kt_host`` with two ports over AXI4-Lite and
+puts a responder model on every unit window. A responder answers its requests in order after a delay that the test sets, and
 keeps its own register words, from which every expected value is taken. The host window is
 the real ``kt_host_regs``. Each test runs in its own process with the checkers bound.
 
@@ -254,6 +296,14 @@ the real ``kt_host_regs``. Each test runs in its own process with the checkers b
      - A write and a read offered together in the first cycle after a core reset ends (the
        write first, the read sees its data), a read alone in that cycle, a late answer
        dropped by the reset (``LATE_ANSWERS`` reads 0) and one counted after it
+   * - ``cpu_pace``
+     - 23 CPU frames offered back to back: 8 empty ones, 6 runts of one beat, a padded
+       frame of 14 octets, a runt of two beats, a 60-octet frame stalled 50 cycles before
+       its third beat and a 200-octet frame, each of these four followed by an empty
+       frame, and one more empty frame.
+       Every word injected matches the testbench's own model of padding and status, every
+       frame arrives, every start is at least 38 cycles after the previous frame's third
+       or last word, and exactly 38 (39 for a frame with data) where the gap holds it back
 
 Synthesized alone for ASAP7 at the slow corner, with 500 ps of input and output delay,
 the unit has 12,356 cells, 3,944 of them flops, and meets the 2,778 ps clock with 137 ps to
