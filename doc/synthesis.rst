@@ -202,14 +202,17 @@ Results
 
 ``make synth`` builds the whole switch in 4 to 6 minutes on 8 threads (about 6 minutes of
 CPU) and peaks at 2.9 GB, well inside a machine of 8 cores and 24 GiB. The unit figures
-below come from that one run. Flops and macros are counted in the netlist, and a per-port
+below come from one run of ``make synth`` with ``SYNTH_THREADS=4``, made after the fixes
+listed under "Open paths". Flops and macros are counted in the netlist, and a per-port
 unit is summed over its six instances, with the slack of its worst instance. The slack is
 that of the synthesized netlist with ideal clocks and wires estimated by fan-out, before
 any repair in layout. Buffer trees for nets to more than four register or macro pins are
 built in synthesis, so a wide net such as a macro address is timed buffered. The
 synthesis estimate of the layout, which adds wire lengths and a clock tree of about 290 ps
 but gives one figure for the whole design, can disagree with the per-endpoint view by
-about 200 ps, and we take the per-endpoint slack as the figure to meet.
+about 200 ps, and we take the per-endpoint slack as the figure to meet. Because layout adds
+wire and clock tree delay that this view leaves out, every endpoint must keep at least
+150 ps here.
 
 .. list-table:: Default build at the slow corner (``make synth``)
    :header-rows: 1
@@ -225,95 +228,104 @@ about 200 ps, and we take the per-endpoint slack as the figure to meet.
      - Endpoints that miss
    * - ``kt_rx_mm``
      - 6
-     - 77,871
+     - 77,774
      - 13,512
      - 0
-     - 351
-     - 3,892
+     - 376
+     - 3,998
      - 
      - 0
    * - ``kt_tx_mm``
      - 6
-     - 161,504
+     - 162,141
      - 39,384
      - 0
-     - 691
+     - 750
      - 
-     - 3,945
+     - 3,796
      - 0
    * - ``kt_port_ctl``
      - 6
-     - 49,932
-     - 9,810
+     - 49,900
+     - 9,822
      - 0
-     - 1,010
+     - 946
      - 
      - 
      - 0
    * - ``kt_classifier``
      - 1
-     - 34,463
-     - 8,905
+     - 34,678
+     - 8,959
      - 0
-     - 36
+     - 392
      - 
      - 
      - 0
    * - ``kt_fdb``
      - 1
-     - 95,972
-     - 22,358
+     - 102,488
+     - 22,385
      - 16
-     - 113
+     - 448
      - 
      - 
      - 0
    * - ``kt_bm``
      - 1
-     - 334,494
-     - 72,588
+     - 333,962
+     - 73,156
      - 392
-     - -42
+     - 298
      - 
      - 
-     - 14
+     - 0
    * - ``kt_egress_sched``
      - 1
-     - 5,045
-     - 693
+     - 5,075
+     - 694
      - 0
-     - 317
+     - 184
      - 
      - 
      - 0
    * - ``kt_host``
      - 1
-     - 15,097
-     - 3,944
+     - 15,570
+     - 3,999
      - 0
-     - 445
+     - 383
      - 
      - 
      - 0
    * - ``kt_switch`` (whole)
      - 1
-     - 774,460
-     - 170,786
+     - 781,673
+     - 171,503
      - 408
-     - -42
-     - 3,892
-     - 3,945
-     - 14
+     - 184
+     - 3,998
+     - 3,796
+     - 0
 
-The whole design has an area of 586,751 um2, of which the 408 macros take 478,552 um2. The slack of a path that ends at a macro pin counts for the unit
-that holds the macro. The XGMII domains hold only the front-end registers and the FIFO
-sides, so they have more than half their period to spare. The top-level paths, to the output ports among them, have
-1,183 ps to spare on the core clock and 4,231 ps on the transmit clocks. By the estimate of the
-layout the latest path to an output port runs from the reference count logic of ``kt_bm``
-to ``m_axis_cpu_tvalid`` without a register on the way, with 696 ps to spare.
+The whole design has an area of 587,482 um2, of which the 408 macros take 478,552 um2. The
+slack of a path that ends at a macro pin counts for the unit that holds the macro. The
+XGMII domains hold only the front-end registers and the FIFO sides, so they have more than
+half their period to spare. The top-level paths, to the output ports among them, have
+1,132 ps to spare on the core clock and 4,230 ps on the transmit clocks. By the estimate of
+the layout the latest path to an output port runs from the free-list initialization of
+``kt_bm`` to ``s_axis_cpu_tready`` without a register on the way, with 806 ps to spare.
+The worst path of that estimate also starts there and ends in the CPU frame slots of
+``kt_host``, with 124 ps. The per-endpoint view gives that endpoint more than 380 ps.
 
-The constraints also read cleanly into OpenSTA, which the layout uses, on the same
-netlist: 13 clocks, no setup violation without wire loads, and a worst hold slack of
+The worst slack of a unit moves from run to run, because synthesis restructures the whole
+design each time. Over five runs in which the RTL of ``kt_fdb``, ``kt_classifier`` and
+``kt_rx_mm`` did not change, their worst slack ranged over 273 to 484 ps, 392 to 531 ps
+and 158 to 536 ps, and that of ``kt_egress_sched`` over 163 to 407 ps. A figure near
+150 ps in the table is therefore no promise for the next run.
+
+The constraints also read cleanly into OpenSTA, which the layout uses, on the netlist of
+the run above: 13 clocks, no setup violation without wire loads, and a worst hold slack of
 45 ps (``u_host`` AXI4-Lite write data) with ideal clocks. Its one unconstrained endpoint
 is ``u_bm/u_egress.u_queues.u_free.ready_q``, whose data input depends on the reset alone
 and so is untimed while the resets are.
@@ -324,32 +336,63 @@ Open paths
 The first run missed the core clock in three units. The receive CRC (-212 ps) and the
 transmit CRC (-12 ps) now compute each CRC bit as one flat XOR of state and data bits, and
 the receive check takes the data part a stage earlier. The buffer manager's read bank and
-allocated cell (-72 ps) are now registered before they steer the writers. Those paths meet.
+allocated cell (-72 ps) are now registered before they steer the writers.
 
-One path still misses after these two rounds on the buffer manager. The figure varies by a
-few tens of picoseconds from run to run as the rest of the design changes, and the run
-that closed the writer path showed the unit met with 22 ps to spare.
+A later run still missed by 42 ps in the buffer manager and left less than 150 ps in the
+classifier and the forwarding database. Those paths, and the ones that the runs after the
+first fixes brought below 150 ps, were changed as follows. Every figure is a worst slack
+from ``make synth``, and the last column is from the run of the table above.
 
-.. list-table:: Paths that miss 2,778 ps in the last run
+.. list-table:: Paths closed for layout
    :header-rows: 1
 
    * - Unit
-     - Start point
-     - End point
-     - Slack (ps)
-     - Cause and proposed fix
+     - Path
+     - Worst slack before (ps)
+     - Change
+     - Worst slack now (ps)
    * - ``kt_bm``
-     - ``u_enqueue.cur_mask_q``
-     - ``u_egress.u_queues.head_id_q`` (14 bits)
+     - ``u_enqueue.cur_mask_q`` to ``u_egress.u_queues.head_id_q``
      - -42
-     - The enqueue engine picks the next queue of the current frame's mask and class and the
-       queue block loads the head descriptor of that queue in the same cycle, through nets
-       of fan-out 15 to 19. Register the chosen queue number (or its one-hot select) in the
-       enqueue engine before the append reaches the queue block.
+     - The enqueue engine registers the next destination one cycle ahead, and each queue
+       finds the depth an append sees from its own count instead of a selected one.
+     - 878
+   * - ``kt_bm``
+     - Pending FIFO read pointer and head through the express rule and the context
+       arbiters to ``u_enqueue.pending_count``, ``cur_*`` and the FIFO heads
+     - -37
+     - The head of every pending FIFO is kept in a register, and the context to load is
+       chosen a cycle ahead into a register (one cycle more from frame end to first
+       append, see the buffer manager note).
+     - 298
+   * - ``kt_bm``
+     - Free-bank staging count through the writer free arbiter to ``u_alloc.free_cells_q``
+     - -29
+     - The count takes one of three sums formed from the register alone.
+     - 1,044
+   * - ``kt_bm``
+     - Writer frame slot state to ``u_writer.free_cell``
+     - 128
+     - Each slot's next cell to free is selected before the slot choice.
+     - 700
+   * - ``kt_classifier``
+     - ``u_regs.count_reason`` to ``u_regs.counters``
+     - 36
+     - The selected counter is registered before the shared incrementer, with a forward for
+       a following decision of the same reason (one cycle more before a decision is
+       counted, see the classifier note).
+     - 393
+   * - ``kt_fdb``
+     - ``u_pipe.stale_index`` through the engine's CAM hit to ``u_pipe.cam_data``
+     - 113
+     - The stale CAM slot is registered one-hot, and the CAM hit's slot number and
+       contents are an OR over the one-hot match instead of a priority select.
+     - 504
 
-The classifier's shared counter increment (``u_regs.count_reason`` to ``u_regs.counters``)
-meets with 36 ps to spare, so the select of one counter in front of the increment is the
-next candidate for a stage of its own.
+No path misses 2,778 ps in the last run, and every endpoint has at least 150 ps. The lowest
+are a register read of ``kt_egress_sched`` (184 ps, ``u_regs.rdata_q`` from the host's
+address register), which had 163 to 407 ps in the other runs, the pending FIFO heads of
+``kt_bm`` (298 ps) and the writers' frame slot state in ``kt_bm`` (348 ps).
 
 What the figures leave out
 --------------------------
