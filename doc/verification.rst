@@ -377,8 +377,7 @@ slowing the run. Without the tests from ``reset_bursts`` to ``host_registers``,
 ``test-top`` took under two minutes on eight cores, builds included, and about six minutes
 of processor time. Those twelve tests add about ten minutes of processor time, measured one
 run at a time on a loaded machine, and the longest of them (``corners``) takes about two
-minutes. ``make -j3 test-top`` took 9.4 minutes on a loaded machine, builds included,
-before ``rx_clock_core_reset`` was added.
+minutes. ``make -j3 test-top`` took 9.6 minutes on a loaded machine, builds included.
 The full sweep regenerates its pcap file with the generator, so it needs scapy.
 
 Results
