@@ -3,7 +3,9 @@ MAC Merge protocol models
 
 We model-checked the fragment protocol of IEEE Std 802.3br in Murphi before the receive
 and transmit RTL was written. ``make model`` builds both models with rumur, compiles them
-with ``-O2 -mcx16`` and runs them outside CI. Each finishes in about a second.
+with ``-O2 -mcx16`` and runs them outside CI. Each finishes in about a second. The same
+target runs the model of the clock-crossing FIFO's reset handshake, which is described in
+``doc/fifo_reset_model.rst``.
 
 Message model
 -------------

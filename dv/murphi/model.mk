@@ -1,6 +1,7 @@
-# Murphi models of the MAC Merge fragment protocol, run by `make model` outside CI.
+# Murphi models of the MAC Merge fragment protocol and of the clock-crossing FIFO's reset
+# handshake, run by `make model` outside CI.
 
-MODELS := mm_link mm_rx_pipe
+MODELS := mm_link mm_rx_pipe fifo_reset
 MODEL_DIR := $(BUILD)/murphi
 RUMUR := rumur
 MODEL_CFLAGS := -O2 -mcx16 -pthread
@@ -10,7 +11,7 @@ model: $(addprefix model-,$(MODELS))
 
 $(MODEL_DIR)/%.c: dv/murphi/%.m
 	@mkdir -p $(MODEL_DIR)
-	$(RUMUR) --deadlock-detection off --output $@ $<
+	$(RUMUR) --deadlock-detection off --threads $(JOBS) --output $@ $<
 
 $(MODEL_DIR)/%: $(MODEL_DIR)/%.c
 	$(CC) $(MODEL_CFLAGS) -o $@ $<
