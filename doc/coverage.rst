@@ -2,59 +2,24 @@ Code coverage
 =============
 
 We measure line and branch coverage of the RTL with Verilator, on the tests that the unit
-and top-level testbenches already run. The target is 90 % of lines and 90 % of branches in
-every unit. A unit meets it only when both figures reach it.
+and top-level testbenches already run, and count the cover points of the test plan in the
+same runs. The target is 90 % of lines and 90 % of branches in every unit and over the
+whole design, and at least one hit of every cover point. Every exclusion carries its
+reason.
 
 ``make coverage`` builds a coverage variant of each testbench under ``build/cov``, runs its
-tests, merges the counts with ``verilator_coverage`` and prints one row per unit. The
-table is also written to ``build/cov/report.rst``, and the merged counts to
-``build/cov/merged.dat``. ``make coverage-annotate`` then writes the sources with every
-missed point marked to ``build/cov/annotated``. The target fails when a unit is under
-the target, when a run fails or when an exclusion matches no point.
+tests, merges the counts with ``verilator_coverage`` and prints one row per unit, a row for
+the whole design, the lines and branches missed in every unit under the target, and every
+cover point with its count. The report is also written to ``build/cov/report.rst``, and
+the merged counts to ``build/cov/merged.dat``. The target prints ``RESULT PASS coverage``
+or ``RESULT FAIL coverage`` and fails when a unit or the design is under the target, a
+cover point was never hit, a run failed or an exclusion matches no point. ``make
+coverage-annotate`` writes the sources with every missed point marked to
+``build/cov/annotated``, and ``make coverage-report`` repeats the report from the counts
+already collected.
 
-Method
-------
-
-The simulator of the test flow counts no line or branch coverage, so the coverage builds
-call Verilator itself (``$(VERILATOR)``) with the file lists, checkers and flags of each
-test build, plus ``--coverage-line``. Toggle coverage is off. The checkers stay in, so
-every run is checked as in the test flow, but their files are left out of the figures,
-and so are the testbench files.
-
-Verilator gives two kinds of points:
-
-* line points, one per block of statements, carrying the source lines of the block,
-* branch points, one per side of every ``if`` and ``?:``.
-
-It also gives a line point to every arm of an ``if`` chain and every ``case`` item. We
-count these arms as branches as well, because each is one outcome of a decision. A
-source line is covered when a point that holds it was hit, and a point is hit when any
-instance hit it, so the figures are per source line and not per instance.
-
-A run adds its counts only when it passes. The counts of a failing run are set aside in
-``build/cov/failed`` and the run is listed under the table, which fails the target.
-
-The C++ harnesses create their own simulation context and never write its counts. We
-bind a small module (``kt_cov_dump``) into the harness top in the coverage builds only.
-Its ``final`` block calls a DPI function that writes the counts to the file named by
-``KT_COV_FILE``. The SystemVerilog testbenches write theirs from the generated ``main``,
-named with ``+verilator+coverage+file+``. A run that stops on an assertion calls no
-``final`` block and writes nothing, which does not matter because its counts would be
-set aside anyway.
-
-Build time
-----------
-
-With the default optimization, a coverage build of the full switch spends most of its
-time on one generated C++ function that registers every coverage point, some 35,000 lines
-long. We compile the generated code that runs every cycle with ``-O1`` and the code that
-runs once, this function included, with ``-O0`` (``OPT_FAST`` and ``OPT_SLOW``). This
-does not change what is counted. Each testbench is built at one size.
-
-The unit builds take a few minutes each, except the buffer manager build, which took 37
-minutes on a machine shared with other jobs. The top-level build still does not fit the
-budget of 30 minutes for ``make coverage`` on 8 cores. On a machine shared with other
-jobs, its function that registers the points alone took more than 15 minutes at ``-O0``.
+Builds and tests
+----------------
 
 .. list-table::
    :header-rows: 1
@@ -64,8 +29,8 @@ jobs, its function that registers the points alone took more than 15 minutes at 
      - Tests run
    * - ``coverage-top``
      - top-level harness, 6 ports, 16,384 cells
-     - the CI tests of ``test-top`` at that size, and ``smoke`` from five random start
-       states
+     - every test of ``test-top`` at that size (``TOP_TESTS``), and ``smoke`` from five
+       more random start states
    * - ``coverage-rx_mm``
      - receive MAC Merge
      - every test the harness lists
@@ -83,35 +48,253 @@ jobs, its function that registers the points alone took more than 15 minutes at 
      - the tests of that build in ``test-bm``, without the test that must stop on an
        assertion
 
-``coverage-bm`` is not part of ``make coverage``. A coverage build of that testbench takes
-about as long as all the other builds together, and the top-level harness runs the same
-RTL. When it has been run, ``make coverage-report`` adds its counts to the table.
+The buffer manager is measured at two sizes, 4,096 cells in its own testbench and 16,384
+cells in the top-level harness, and its figure merges both. Only the default size of the
+top level is built, because every top-level test but ``smoke`` needs six ports. The
+default build's own tests keep running under ``make test`` with the simulator of the test
+flow.
+
+Method
+------
+
+The simulator of the test flow counts no coverage, so the coverage builds call Verilator
+itself (``$(VERILATOR)``) with the file lists, checkers and flags of each test build, plus
+``--coverage-line`` and ``--coverage-user``. Toggle coverage is off. The checkers stay in,
+so every run is checked as in the test flow. Only files under ``rtl/`` count, and the
+checkers (``*_chk.sv``) and the cover modules are left out of the figures. Testbench
+files are not instrumented at all (``dv/coverage/kt_cov.vlt``).
+
+Verilator gives two kinds of points:
+
+* line points, one per block of statements, carrying the source lines of the block,
+* branch points, one per side of every ``if`` and ``?:``.
+
+It also gives a line point to every arm of an ``if`` chain and every ``case`` item. We
+count these arms as branches as well, because each is one outcome of a decision. A
+source line is covered when a point that holds it was hit, and a point is hit when any
+instance hit it, so the figures are per source line and not per instance. The row
+``design`` adds up the units. ``kt_switch`` holds only instances and continuous
+assignments, which carry no point, so its row reads "no points" and does not count
+against the target.
+
+A run adds its counts only when it passes. The counts of a failing run are set aside in
+``build/cov/failed`` and the run is listed under the table, which fails the target. A
+test that its bench lists as a known failure (``RX_MM_KNOWN_FAIL``, ``TX_MM_KNOWN_FAIL``)
+is set aside in the same way but listed as a known failure, so it does not fail the
+target on its own.
+
+The C++ harnesses create their own simulation context and never write its counts. We
+bind a small module (``kt_cov_dump``) into the harness top in the coverage builds only.
+Its ``final`` block calls a DPI function that writes the counts to the file named by
+``KT_COV_FILE``. The SystemVerilog testbenches write theirs from the generated ``main``,
+named with ``+verilator+coverage+file+``.
+
+Build time
+----------
+
+A coverage build of the full switch registers about 35,000 points in generated functions
+that run once. The earlier flow meant to compile those at ``-O0`` with ``OPT_SLOW``, but
+the ``-CFLAGS "-O2"`` of the common Verilator flags lands after ``OPT_SLOW`` on the
+compiler's command line, so everything was still compiled at ``-O2`` and the build did not
+finish. The coverage builds now drop that flag, so ``OPT_FAST=-O1`` and ``OPT_SLOW=-O0``
+take effect. They also split generated functions at 1,000 statements and files at 5,000
+(``--output-split-cfuncs``, ``--output-split``) and turn off Verilator's grouping of files
+(``--output-groups 0``), so the pieces compile in parallel. None of this changes what is
+counted.
+
+The buffer manager testbench runs its tests from one ``initial`` block, which Verilator
+turns into a single coroutine of about 118,000 lines that cannot be split. At ``-O1`` that
+file alone compiled for over 20 minutes without finishing, so this one build compiles all
+of its code at ``-O0``.
+
+The figures below come from one ``make -j2 BUILD=build/coverage JOBS=3 coverage`` from an
+empty build folder, on the 8-core machine of the team while other jobs kept its load
+average between 17 and 26. Two builds ran at a time, each compiling with three jobs, and
+every figure is wall-clock time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Testbench
+     - Build
+     - Runs
+     - Run time, sum
+     - Longest run
+   * - top level, 6 ports, 16,384 cells
+     - 412 s
+     - 29
+     - 839 s
+     - 69 s (``corners``)
+   * - receive MAC Merge
+     - 109 s
+     - 56
+     - 26 s
+     - 11 s
+   * - transmit MAC Merge
+     - 105 s
+     - 51
+     - 71 s
+     - 6 s
+   * - forwarding database
+     - 67 s
+     - 18
+     - 4 s
+     - 1 s
+   * - classifier
+     - 223 s
+     - 13
+     - 19 s
+     - 8 s
+   * - buffer manager, 4,096 cells
+     - 301 s
+     - 9
+     - 82 s
+     - 23 s
+
+The whole target took 19 minutes 12 seconds and 1,511 s of processor time (1,406 s user,
+105 s system). An earlier top-level build with the same flags, with three jobs and mostly
+alone among our builds, took 225 s. Before the fix, one of its generated files had been
+compiling for more than 15 minutes without finishing.
+
+CI
+--
+
+CI can run the target with the others:
+
+``make -k -j"$(nproc)" lint test elab formal mutants coverage``
+
+It prints one ``RESULT`` line, which the CI script counts with the rest. We did not run
+this line on an idle machine. From the figures above, coverage needs about 25 minutes of
+processor time, and its longest chain is the top-level build followed by its longest run
+(together under 8 minutes on the loaded machine). On eight idle cores next to the 11
+minutes of the other five targets, we expect the whole line to take 15 to 20 minutes,
+inside the budget of half an hour.
+
+Cover points
+------------
+
+The cover points of the test plan are ``cover property`` statements in modules of our own
+under ``dv/coverage``, bound into the RTL in the coverage builds only. Each module reads
+the unit's own signals through its bind port list. Every property is a plain boolean or a
+two-cycle sequence (``##1``), which Verilator counts with ``--coverage-user``. The report
+reads the counts from the merged coverage data (page ``v_user``), sums every instance and
+bench, and fails on a point at zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module, bound to
+     - Points
+   * - ``kt_cover_rx_mm``, every ``kt_rx_mm``
+     - corner cases at the receiver, every SMD kind and frame count, every fragment count,
+       every reassembly discard reason, every receive error kind
+   * - ``kt_cover_tx_mm``, every ``kt_tx_mm``
+     - corner cases at the transmitter, cuts by lane of /S/ and ``addFragSize``
+   * - ``kt_cover_bm``, ``kt_bm``
+     - every drop reason
+   * - ``kt_cover_port_ctl``, every ``kt_port_ctl_verify``
+     - every verification state and transition
+   * - ``kt_cover_switch``, ``kt_switch``
+     - each reset alone with a frame in flight
+
+The receive and transmit modules are also bound in their unit testbenches, and the buffer
+manager module in its own, so a point counts when any bench hits it. The corner cases are
+taken from the requirements and read as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Condition watched
+   * - ``rx_express_at_fragment_minimum``
+     - SMD-E starts while the reassembly is open and its last mPacket ended after exactly
+       64 octets (decode stage of ``kt_rx_mm``)
+   * - ``tx_express_at_fragment_minimum``
+     - an express frame becomes ready while the word holding the cut minimum is the next
+       word of a preemptable mPacket (``kt_tx_mm_ctl``: ``emac_ready`` rises with
+       ``word_q == cut_low_word_q``)
+   * - ``tx_hold_in_final_fragment``
+     - a continuation ends with its FCS after HOLD was asserted during it
+   * - ``rx_final_and_start_lost``
+     - with the reassembly open, an SMD-C of the next frame count or an SMD-S two frame
+       counts on arrives, so the open frame is discarded
+   * - ``tx_edge_frame_offered_not_cut``
+     - a preemptable frame of 123 to 130 octets with its FCS, sent with preemption active
+       while an express frame waited, ends without a cut
+   * - ``tx_cut_lane{0,4}_size{0..3}``
+     - a cut of an mPacket whose /S/ was in lane 0 or 4, for each ``addFragSize``
+   * - ``reset_core_in_frame``, ``reset_rx_in_frame``, ``reset_tx_in_frame``
+     - the core reset, one receive reset or one transmit reset asserted while every other
+       reset is released and frame octets were on the receive or transmit pins of the port
+       (of any port for the core) in the core cycle before
+
+The discard reasons of ``kt_rx_mm`` are an SMD-S during a reassembly, an SMD-C with the
+wrong frame count, an SMD-C with the wrong or an invalid fragment count, the input stopped
+(reset, ``rx_enable`` low or clock lost), an mPacket end with neither a good MCRC nor a
+good FCS, a fragment under the minimum with a good MCRC, a code error, an abort and an
+oversize frame. The receive errors are the frame end statuses FCS, assembly, code, runt,
+oversize and abort, and the SMD error event. The drop reasons of ``kt_bm`` are receive
+error, reserve, pending queue full, truncation, admission, decision and drain.
+
+In the final run 68 of the 71 points were hit, each corner case at the top level but one:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - State
+     - Signal watched
+   * - ``verify_idle_to_init``
+     - never hit
+     - ``kt_port_ctl_verify.state_q`` leaving ``VERIFY_IDLE`` for ``VERIFY_INIT``. The
+       machine spends one core cycle in that state, so the port must be disabled, lose its
+       link or see a configuration change in exactly that cycle.
+   * - ``verify_send_to_init``
+     - never hit (hit once in the run before)
+     - ``kt_port_ctl_verify.state_q`` leaving ``VERIFY_SEND`` for ``VERIFY_INIT``, again a
+       single cycle
+   * - ``tx_hold_in_final_fragment``
+     - 37 hits in the transmit testbench, none at the top level
+     - ``kt_tx_mm_ctl.hold_q`` asserted while a continuation (``JOB_RESUME``) is in
+       ``ST_DATA``, and that continuation then ends with its FCS. ``preempt_edges``
+       toggles HOLD on port 1 but no rise landed inside a final fragment.
+
+The report marks a corner case that only a unit testbench hit as ``NOT AT TOP`` and fails
+on it like on a point at zero. Every other point, with its count and the benches that hit
+it, is listed in ``build/cov/report.rst``.
 
 Results
 -------
 
-The figures below come from ``coverage-rx_mm``, ``coverage-tx_mm``, ``coverage-fdb``,
-``coverage-classifier`` and the nine tests of ``coverage-bm`` (run from the binary of
-that target), merged by ``make coverage-report`` after the exclusions listed below. All
-111 runs passed. The top-level harness did not finish its coverage build, so
-``kt_port_ctl``, ``kt_host`` and ``kt_switch`` have no figure and fail the target. Each
-figure counts only what the unit testbenches reach: ``kt_fdb`` from its own and the
-classifier testbench, ``kt_egress_sched`` from the buffer manager testbench.
+``make coverage`` (the run described under Build time) gave the table below. All 176
+runs passed and none was set aside. Every unit and the whole design meet the target of
+90 % of lines and of branches. The target still fails on the three cover points above.
 
-===================  ============  ======  ============  ========  ======
-Unit                 Lines         Line %  Branches      Branch %  Target
-===================  ============  ======  ============  ========  ======
-``kt_rx_mm``         542 of 546    99.3    238 of 240    99.2      met
-``kt_tx_mm``         540 of 560    96.4    262 of 274    95.6      met
-``kt_port_ctl``      not measured          not measured            failed
-``kt_classifier``    449 of 457    98.2    241 of 244    98.8      met
-``kt_fdb``           620 of 622    99.7    289 of 290    99.7      met
-``kt_bm``            916 of 936    97.9    478 of 495    96.6      met
-``kt_egress_sched``  137 of 137    100.0   73 of 75      97.3      met
-``kt_host``          not measured          not measured            failed
-``kt_switch``        not measured          not measured            failed
-``rtl/common``       77 of 77      100.0   40 of 40      100.0     met
-===================  ============  ======  ============  ========  ======
+::
+
+  ===============  =========  ======  =========  ========  ===========  ==============
+  Unit             Lines      Line %  Branches   Branch %  Target 90 %  Benches
+  ===============  =========  ======  =========  ========  ===========  ==============
+  kt_rx_mm         551/553    99.6    242/243    99.6      PASS         rx_mm, top
+  kt_tx_mm         557/560    99.5    271/274    98.9      PASS         top, tx_mm
+  kt_port_ctl      273/275    99.3    145/148    98.0      PASS         top
+  kt_classifier    463/471    98.3    251/254    98.8      PASS         classifier, top
+  kt_fdb           622/624    99.7    290/291    99.7      PASS         classifier, fdb, top
+  kt_bm            996/1013   98.3    529/544    97.2      PASS         bm, top
+  kt_egress_sched  142/142    100.0   78/78      100.0     PASS         bm, top
+  kt_host          435/456    95.4    226/248    91.1      PASS         top
+  kt_switch        no points          no points            n/a          top
+  common           121/121    100.0   74/74      100.0     PASS         every bench
+  ===============  =========  ======  =========  ========  ===========  ==============
+  design           4160/4215  98.7    2106/2154  97.8      PASS         every bench
+  ===============  =========  ======  =========  ========  ===========  ==============
+
+The host is the unit closest to the target and is reached by the top-level harness only.
+Its missed points are in the CPU stream input (``kt_host_cpu_in.sv``: the ``tkeep``
+patterns of a last beat, a bad ``tkeep`` and the discard state), the null beat that
+closes an aborted frame at the CPU output (``kt_host_cpu_out.sv``), the carry into the
+high word of a counter, a unit answer after the time-out (``kt_host_regs.sv``) and
+``bready`` or ``rready`` held low while a response waits (``kt_host_axil.sv``).
 
 Exclusions
 ----------
@@ -119,7 +302,9 @@ Exclusions
 Exclusions are listed in ``dv/coverage/exclusions.txt``, one point per line with its
 reason. An excluded point leaves both the count and the total. We exclude only points
 that no input can reach and points that the simulator does not count. A point that is
-reachable but not reached stays in the figures.
+reachable but not reached stays in the figures. The entries name source lines, so they
+were checked again against the tree of the final run, and the report prints the source
+text of every point it leaves out.
 
 .. list-table::
    :header-rows: 1
@@ -130,23 +315,23 @@ reachable but not reached stays in the figures.
      - The four states fill the two-bit encoding.
    * - ``kt_fdb_engine.sv``, default of the operation ``case``
      - Only ``OP_LOOKUP`` is left for it, and no lookup reaches this ``case``.
+   * - ``kt_host_axil.sv``, default of the state ``case``
+     - The state register is reset to ``ST_IDLE`` and only assigned listed states, so
+       encodings 6 and 7 never occur.
    * - ``kt_tx_mm_ctl.sv``, default of the state ``case``
      - The state register is only assigned listed states, so encodings 6 and 7 never
        occur.
-   * - ``kt_rx_mm_check.sv``, default of the route ``case``
-     - The route is of type ``route_e`` and is only assigned its constants.
    * - ``kt_tx_mm_frame.sv``, the nine items of ``crc_update``
-     - Verilator 5.052 leaves the points inside a function that returns from a ``case``
-       at zero while the function runs, which a three-line example shows. The CRC is
-       checked on every frame by the transmit testbench.
+     - Verilator 5.052 leaves the items of a ``case`` that returns from a function at zero
+       while the function runs, which a ten-line example shows. The CRC is checked on
+       every frame by the transmit testbench.
 
 Not run
 -------
 
 * The other sizes of the top-level harness (2 and 8 ports, 4,096 cells), of the
-  classifier and of the forwarding database. The figures hold for the default size, and
-  code that only another size elaborates is not counted.
-* The buffer manager testbench in ``make coverage``, as described above.
+  classifier and of the forwarding database. Code that only another size elaborates is not
+  counted.
 * The long runs outside CI: ``test-top-full``, ``test-bm-soak``, ``test-rx_mm-sweep``,
   ``test-tx_mm-sweep``, ``test-fdb-soak`` and ``test-classifier-long``.
 * The RAM wrapper and package testbenches, whose RTL the other testbenches cover.

@@ -30,6 +30,11 @@ NO_POINTS = {"kt_switch": "top"}
 # Cover points of the test plan: the named cover properties of the bound cover modules
 COVER_PAGE = "v_user/kt_cover_"
 
+# Corner cases of the requirements, which count only when the top-level harness hits them
+TOP_POINTS = {"rx_express_at_fragment_minimum", "tx_express_at_fragment_minimum",
+              "tx_hold_in_final_fragment", "rx_final_and_start_lost",
+              "tx_edge_frame_offered_not_cut"}
+
 # Besides its own branch points (if and else, both sides of ?:), Verilator gives every arm
 # of an if chain and every case item a line point. Those arms are decision outcomes too.
 ARM_COMMENTS = {"elsif", "case"}
@@ -285,9 +290,19 @@ def main():
                         f"branches at {ranges(sorted(missed_branches[file])) or '-'}")
 
     # COVER POINTS
-    missed = [(module, name) for (module, _, name), count in sorted(covers.items()) if count == 0]
+    def cover_state(module, name, count):
+        if count == 0:
+            return "MISSED"
+        if name in TOP_POINTS and "top" not in cover_benches[(module, name)]:
+            return "NOT AT TOP"
+        return "hit"
+
+    states = {(module, name): cover_state(module, name, count)
+              for (module, _, name), count in covers.items()}
+    missed = [(module, name) for (module, _, name) in sorted(covers)
+              if states[(module, name)] != "hit"]
     if covers:
-        cover_rows = [(module, name, str(count), "hit" if count else "MISSED",
+        cover_rows = [(module, name, str(count), states[(module, name)],
                        ", ".join(sorted(cover_benches[(module, name)])))
                       for (module, _, name), count in sorted(covers.items())]
         cover_header = ("Module", "Cover point", "Count", "State", "Benches")
@@ -302,7 +317,7 @@ def main():
         text += [cover_row(row) for row in cover_rows] + [cover_rule]
     text.append("")
     text.append(f"Cover points: {len(covers) - len(missed)} of {len(covers)} hit.")
-    text += [f"  missed: {module} {name}" for module, name in missed]
+    text += [f"  {states[(module, name)].lower()}: {module} {name}" for module, name in missed]
 
     # RUNS
     statuses = []
