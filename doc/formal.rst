@@ -107,11 +107,11 @@ Results
      - pass
      - 67 s
    * - ``formal-classifier-cpu_burst``
-     - classifier, 2 ports, a CPU start in every cycle
+     - classifier, 2 ports, CPU starts paced as by the host
      - bounded
-     - 14
-     - fail at step 5, known failure
-     - 22 s
+     - 30
+     - pass
+     - 849 s
    * - ``formal-classifier-cover``
      - classifier, 2 ports (5 contexts)
      - cover
@@ -365,29 +365,53 @@ queue's pause of the arbiter, and a reset during traffic.
 CPU bursts
 ----------
 
-The ``cpu_burst`` task runs the same harness with a CPU start allowed in every cycle. The
-CPU port produces this when software sends control beats with ``tlast``, each of which is
-injected as an empty runt frame. The task fails at step 5 and is listed as a known
-failure.
+The ``cpu_burst`` task runs the same harness with the CPU context paced the way the host
+paces it (``doc/host.rst``, start gap). A CPU frame starts no sooner than 14 cycles after
+the third word of the CPU frame before, or its last word if that frame had fewer, and may
+pause between its words for any time. Fourteen cycles is the gap ``4P+6`` at 2 ports, and
+the host keeps 38, so every input the host can give is covered. The port contexts keep
+the rules of the ``bmc`` task. The task adds one property, whose bound the host's gap rests
+on.
 
-#. The CPU context starts and ends a frame in each of steps 1 to 5, and each writes a
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Twin in the harness
+     - Bound checker
+   * - A CPU record that the arbiter may take (the CPU queue is not empty and its only
+       record is not the one granted in the cycle before) is granted within ``4P+16``
+       cycles, 24 at 2 ports. Stall cycles of the SA queue count.
+     - none, the simulation runs the ``bmc`` rules
+     - none
+
+At depth 30 the CPU can start frames in steps 1, 15 and 29, so three CPU records are
+written and compete in the arbiter with all four port contexts, and the second frame's
+decision can leave at step 27. The wait bound can first fail at step 27, for a record
+written in step 1, so the CPU records written in steps 1 to 3 are checked against it over
+their whole wait. The five records that an overflow needs (step 57 at the earliest) lie
+far past the depth. The task therefore shows that the paced CPU keeps DR-2 and the wait
+bound in its first frames, and the absence of an overflow at any later time rests on the
+argument in ``doc/host.rst``. Each step past 24 takes longer than the one before, from
+about 90 s for step 25 to 210 s for step 29 while ``make test-top`` ran alongside. The
+same task at depth 28 passed in 308 s, with only the first CPU record's whole wait and two
+CPU frames inside the depth.
+
+Before the host paced its starts, the task allowed a CPU start in every cycle, which the
+CPU port produced when software sent control beats with ``tlast``, each injected as an
+empty runt frame. It failed at step 5.
+
+#. The CPU context started and ended a frame in each of steps 1 to 5, and each wrote a
    header record.
-#. The pMAC contexts of ports 0 and 1 have records waiting too, and the arbiter grants
-   them first, in steps 3 and 4. The CPU's first record is granted in step 5.
-#. The fifth record finds the queue of 4 full in step 5 and is lost (``RECORD_OVERFLOW``),
+#. The pMAC contexts of ports 0 and 1 had records waiting too, and the arbiter granted
+   them first, in steps 3 and 4. The CPU's first record was granted in step 5.
+#. The fifth record found the queue of 4 full in step 5 and was lost (``RECORD_OVERFLOW``),
    because a pop in the same cycle does not make room.
 
-Expected: every CPU frame gets its decision. Observed: the fifth frame never gets one.
-The buffer manager takes decisions in start order, so from then on each CPU frame is
-given the decision made for the frame after it, which is the failure that DR-2 rules
-out. The buffer manager's sequence
-check would stop a simulation there, but the hardware has no such check. With CPU starts
-2 cycles apart (a control beat and one data beat, the shortest CPU frame with data) a
-bounded run of depth 20 passed, which we did not add to CI. A likely fix is to pace the
-CPU port's frame starts to the rate the record queue is sized for, for example by holding
-``s_axis_cpu_tready`` low for a few cycles after a frame of one beat.
-
-The trace is ``build/formal/classifier_cpu_burst/engine_0/trace.vcd``.
+From then on each CPU frame would have been given the decision made for the frame after
+it, because the buffer manager takes decisions in start order. That is the failure DR-2
+rules out. The buffer manager's sequence check stops a simulation there, but the hardware
+has no such check.
 
 Clock-crossing FIFO
 -------------------

@@ -15,8 +15,7 @@ FORMAL_PROOFS += classifier
 
 # Proofs that fail on the current design, listed in the README's known issues. They still
 # run, and their failure is reported without failing the target.
-FORMAL_KNOWN_FAIL := formal-async_fifo-reset
-FORMAL_KNOWN_FAIL += formal-classifier-cpu_burst
+FORMAL_KNOWN_FAIL :=
 
 # formal_task(proof, task)
 define formal_task

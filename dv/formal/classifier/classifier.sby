@@ -7,7 +7,7 @@ cover
 bmc: mode bmc
 bmc: depth 24
 cpu_burst: mode bmc
-cpu_burst: depth 14
+cpu_burst: depth 30
 cover: mode cover
 cover: depth 24
 
@@ -18,7 +18,7 @@ cover: smtbmc boolector
 
 [script]
 bmc: read_slang --top kt_fv_classifier kt_pkg.sv kt_frame_if.sv kt_decision_if.sv kt_fdb_if.sv kt_reg_if.sv kt_classifier_pkg.sv kt_classifier_context.sv kt_classifier_decide.sv kt_classifier_learn.sv kt_classifier_regs.sv kt_classifier.sv kt_fv_classifier.sv
-cpu_burst: read_slang -G CPU_GAP=1 --top kt_fv_classifier kt_pkg.sv kt_frame_if.sv kt_decision_if.sv kt_fdb_if.sv kt_reg_if.sv kt_classifier_pkg.sv kt_classifier_context.sv kt_classifier_decide.sv kt_classifier_learn.sv kt_classifier_regs.sv kt_classifier.sv kt_fv_classifier.sv
+cpu_burst: read_slang -G CPU_GAP=14 -G CPU_PACED=1 --top kt_fv_classifier kt_pkg.sv kt_frame_if.sv kt_decision_if.sv kt_fdb_if.sv kt_reg_if.sv kt_classifier_pkg.sv kt_classifier_context.sv kt_classifier_decide.sv kt_classifier_learn.sv kt_classifier_regs.sv kt_classifier.sv kt_fv_classifier.sv
 cover: read_slang --top kt_fv_classifier kt_pkg.sv kt_frame_if.sv kt_decision_if.sv kt_fdb_if.sv kt_reg_if.sv kt_classifier_pkg.sv kt_classifier_context.sv kt_classifier_decide.sv kt_classifier_learn.sv kt_classifier_regs.sv kt_classifier.sv kt_fv_classifier.sv
 prep -top kt_fv_classifier
 memory_map

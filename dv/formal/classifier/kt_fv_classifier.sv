@@ -440,6 +440,30 @@ module kt_fv_classifier
   end
 `endif
 
+  // CPU GRANT WAIT
+  // With the CPU paced, a CPU record that the arbiter may take waits at most 4P+16 cycles for
+  // its grant. The host's start gap rests on this bound.
+  localparam int unsigned CPU_GRANT_BOUND = 4 * NUM_PORTS + 16;
+  logic           cpu_waiting;
+  logic [GAP_W:0] cpu_wait_q;
+
+  assign cpu_waiting = u_classifier.record_valid[CPU_CTX] &&
+      !(u_classifier.u_decide.grant_q[CPU_CTX] && u_classifier.record_last[CPU_CTX]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !cpu_waiting || u_classifier.u_decide.grant[CPU_CTX]) begin
+      cpu_wait_q <= '0;
+    end else if (cpu_wait_q != '1) begin
+      cpu_wait_q <= cpu_wait_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (CPU_PACED && !first_q) begin
+      assert final (32'(cpu_wait_q) <= CPU_GRANT_BOUND);
+    end
+  end
+
   // COVERAGE
   // A short frame decided on a port and on the CPU context, every context waiting at once,
   // a full port queue, the arbiter paused by the SA queue, and the second decision of a
