@@ -1,7 +1,7 @@
 # Sources and sizes of each layout. A layout wraps its unit in flat ports
 # (flat_ports.py) and is named after the unit.
 
-LAYOUT_UNITS := kt_tx_mm kt_port_ctl kt_egress_sched kt_host kt_rx_mm kt_classifier \
+LAYOUT_UNITS = kt_tx_mm kt_port_ctl kt_egress_sched kt_host kt_rx_mm kt_classifier \
 	$(LAYOUT_FDB_BLOCKS) $(LAYOUT_BM_BLOCKS)
 
 LAYOUT_FILES_kt_tx_mm := rtl/tx_mm/kt_tx_mm.f
