@@ -15,7 +15,6 @@ PNR_LIBS = $(addprefix $(PNR_NLDM)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
 	SIMPLE_RVT_SS_nldm_211120.lib.gz)
 PNR_MACRO_LIBS = $(addprefix $(PNR_NLDM)/,fakeram7_256x256.lib fakeram7_2048x39.lib \
 	fakeram7_256x32.lib fakeregfile_128x64.lib)
-PNR_MACROS := fakeram7_256x256 fakeram7_2048x39 fakeram7_256x32 fakeregfile_128x64
 
 pnr_work = $(abspath $(PNR_DIR)/$(1))
 pnr_flow_logs = $(call pnr_work,$(1))/flow/logs/asap7/$(1)/base
@@ -88,7 +87,7 @@ pnr-eq-%:
 	rm -rf $(PNR_DIR)/$*/eq
 	mkdir -p $(PNR_DIR)/$*/eq/in
 	TMPDIR=/tmp gatesyn ref --top $*_flat --threads $(PNR_THREADS) -D KT_ASAP7_MACROS \
-		$(addprefix --blackbox ,$(PNR_MACROS)) \
+		$(addprefix --lib ,$(PNR_MACRO_LIBS)) \
 		--findings $(PNR_DIR)/$*/eq/in/findings.txt \
 		-o $(PNR_DIR)/$*/eq/in/ref.v -f $(PNR_DIR)/$*/src/files.f > $(PNR_DIR)/$*/eq/ref.log 2>&1
 	cp $(call pnr_flow_results,$*)/6_final.v $(PNR_DIR)/$*/eq/in/routed.v
