@@ -15,8 +15,10 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-export CORE_UTILIZATION = 40
-export PLACE_DENSITY = 0.55
+# At 40 % the router still had 460 DRC violations after seven iterations, so the die
+# is larger and placement less dense.
+export CORE_UTILIZATION = 25
+export PLACE_DENSITY = 0.50
 
 # Reset inputs are timed once placement has built their trees.
 export KT_TIME_RESETS = 1
