@@ -266,8 +266,12 @@ it, is listed in ``build/cov/report.rst``.
 Results
 -------
 
-``make coverage`` (the run described under Build time) gave the table below. All 176
-runs passed and none was set aside. Every unit and the whole design meet the target of
+The table below is the one of the last ``make coverage``. It was run after the timed run
+above, once a new top-level test (``rx_clock_core_reset``) had been added, so it rebuilt
+the top-level harness, ran all 30 top-level runs and the three C++ unit suites again, and
+kept the classifier and buffer manager counts of the timed run, whose sources had not
+changed. Its figures equal those of the timed run. All 177 runs passed and none was set
+aside. Every unit and the whole design meet the target of
 90 % of lines and of branches. The target still fails on the three cover points above.
 
 ::
