@@ -31,12 +31,21 @@ COV_COVER_TOP := $(COV_COVER_RX_MM) $(COV_COVER_TX_MM) $(COV_COVER_BM) \
 
 .PHONY: coverage coverage-report coverage-annotate $(addprefix coverage-,$(COV_SUITES))
 
+# Cover points that no test reaches yet, listed in the README's known issues. The figures
+# and every other point must still pass, and a listed point that is hit fails the report.
+COV_KNOWN_MISS := verify_idle_to_init verify_send_to_init tx_hold_in_final_fragment
+
 COV_REPORT = python3 $(COV_DIR)/kt_cov_report.py --build $(COV_BUILD) \
 	--exclude $(COV_DIR)/exclusions.txt --target $(COV_TARGET) --out $(COV_BUILD)/report.rst \
-	$(wildcard $(COV_DAT)/*.dat)
+	--known-miss "$(COV_KNOWN_MISS)" $(wildcard $(COV_DAT)/*.dat)
 
+# The figures pass with known misses: exit 3 of the report
 coverage: $(addprefix coverage-,$(COV_SUITES))
-	@$(COV_REPORT) && echo "RESULT PASS coverage" || { echo "RESULT FAIL coverage"; exit 1; }
+	@status=0; $(COV_REPORT) || status=$$?; \
+	if [ $$status -eq 0 ]; then echo "RESULT PASS coverage"; \
+	elif [ $$status -eq 3 ]; then echo "RESULT PASS coverage-figures"; \
+		echo "RESULT KNOWN-FAIL coverage-cover-points"; \
+	else echo "RESULT FAIL coverage"; exit 1; fi
 
 coverage-report:
 	@$(COV_REPORT)

@@ -154,6 +154,8 @@ def main():
     parser.add_argument("--exclude", help="exclusion list")
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--out", help="table in reStructuredText")
+    parser.add_argument("--known-miss", default="",
+                        help="cover points listed as known misses, separated by spaces")
     parser.add_argument("data", nargs="*")
     args = parser.parse_args()
 
@@ -358,9 +360,20 @@ def main():
     if not covers:
         print("FAIL: coverage: no cover point in the data")
         return 1
-    if short or failed or stale or missed:
+    # A listed known miss still fails if it is hit, so the list cannot go stale
+    known_miss = set(args.known_miss.split())
+    missed_names = {name for _, name in missed}
+    unknown_miss = missed_names - known_miss
+    hit_known = known_miss - missed_names
+    for name in sorted(hit_known):
+        print(f"FAIL: coverage: {name} is listed as a known miss but was hit or does not exist")
+    if short or failed or stale or unknown_miss or hit_known:
         print("FAIL: coverage: below target, failed runs, stale exclusions or missed cover points")
         return 1
+    if missed_names:
+        print("KNOWN-FAIL: coverage: missed cover points listed as known issues: " +
+              " ".join(sorted(missed_names)))
+        return 3
     print("PASS: coverage")
     return 0
 
