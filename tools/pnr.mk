@@ -109,6 +109,6 @@ pnr-eq-%:
 	  echo "budget_wall_s: $(PNR_EQ_WALL)"; \
 	  echo "report_json: report.json"; \
 	  echo "log_file: eq.log"; } > $(PNR_DIR)/$*/eq/job.yaml
-	cd $(PNR_DIR)/$*/eq && TMPDIR=/tmp eqcheck --config job.yaml > run.log 2>&1; \
-		status=$$?; echo "equivalence exit $$status" | tee result; \
-		tail -5 run.log; test $$status = 0
+	cd $(PNR_DIR)/$*/eq && status=0 && \
+		{ TMPDIR=/tmp eqcheck --config job.yaml > run.log 2>&1 || status=$$?; } && \
+		echo "equivalence exit $$status" | tee result && tail -5 run.log && test $$status = 0
