@@ -64,6 +64,8 @@ $(foreach block,$(LAYOUT_FDB_BLOCKS) $(LAYOUT_BM_BLOCKS),$(eval LAYOUT_CLOCKS_$(
 # checker finds no relation between the registers of the two netlists.
 LAYOUT_EQ_RESETS_kt_classifier := core_rst_n
 LAYOUT_EQ_RESETS_kt_bm_writer := rst_n
+LAYOUT_EQ_RESETS_kt_bm_alloc := rst_n
+LAYOUT_EQ_RESETS_kt_bm_enqueue := rst_n
 
 # Clock ports where they are not named as the clocks.
 $(foreach block,$(LAYOUT_BM_BLOCKS),$(eval LAYOUT_CLOCK_PORTS_$(block) := clk))
