@@ -271,11 +271,15 @@ The checkers are bound to the submodules and listed only for simulation.
 The CPU port is verified at the top level, through the register port and both CPU
 streams, as the verification plan describes, with these checkers bound.
 
-The register access and the start gap of the CPU port have a testbench of their own in
-``dv/tb/host`` (``make test-host``). It drives ``kt_host`` with two ports over AXI4-Lite and
-puts a responder model on every unit window. A responder answers its requests in order after a delay that the test sets, and
-keeps its own register words, from which every expected value is taken. The host window is
-the real ``kt_host_regs``. Each test runs in its own process with the checkers bound.
+The register access, the start gap of the CPU port and the aborts of the CPU stream have a
+testbench of their own in ``dv/tb/host`` (``make test-host``). It drives ``kt_host`` with
+two ports over AXI4-Lite and puts a responder model on every unit window. A responder
+answers its requests in order after a delay that the test sets, and keeps its own register
+words, from which every expected value is taken. A cell driver takes the place of the
+buffer manager on ``cpu_stream``. It keeps to the credits and queues the beats that each of
+its cells and aborts must give on ``m_axis_cpu``, so the expected beats, ``done`` pulses and
+counters come from the frames it sent. The host window is the real ``kt_host_regs``. Each
+test runs in its own process with the checkers bound.
 
 .. list-table::
    :header-rows: 1
@@ -304,6 +308,26 @@ the real ``kt_host_regs``. Each test runs in its own process with the checkers b
        Every word injected matches the testbench's own model of padding and status, every
        frame arrives, every start is at least 38 cycles after the previous frame's third
        or last word, and exactly 38 (39 for a frame with data) where the gap holds it back
+   * - ``cpu_abort``
+     - Aborts after the first beats of a frame have left, with cells of the frame still
+       held, after a single cell, before any cell (alone and twice in a row), across 40
+       cycles of ``tready`` low, behind a stalled frame and as ``tready`` rises, each
+       followed by a whole frame. Every beat matches, each cut frame ends with one null
+       beat, every frame gives one ``done`` and every credit comes back.
+       ``CPU_RX_FRAMES`` and ``CPU_RX_OCTETS`` (whole frames only), ``CPU_RX_ABORTS`` and
+       the two CPU bits of ``IRQ_STATUS`` are read and cleared with ``rready`` or
+       ``bready`` held low for 5 to 9 cycles, during which the response must stay put
+   * - ``cpu_abort_meet``
+     - An abort before any cell of its frame, handled in the cycle in which the frame
+       before ends: sent 0 to 5 cycles after that frame's last cell, sent while the frame
+       stalls with ``tready`` raised 0 to 5 cycles later, and queued with a cut frame
+       behind a stalled frame. Both ``done``
+       pulses come, the abort's one cycle after the frame's, and the next frame is whole
+
+``cpu_abort_meet`` is listed as a known failure in ``dv/tb/host/test.mk``. The design
+gives the abort's ``done`` one cycle after the frame's, as the rule under Requests that
+meet asks, but ``kt_host_cpu_out_chk`` forbids ``done`` in consecutive cycles, so its
+assertion stops the test at the first meet. One of the two rules has to change.
 
 Synthesized alone for ASAP7 at the slow corner, with 500 ps of input and output delay,
 the unit has 12,356 cells, 3,944 of them flops, and meets the 2,778 ps clock with 137 ps to

@@ -73,16 +73,29 @@ module kt_host_tb #(
   kt_frame_if cpu_inject ();
   kt_cell_if cpu_stream ();
 
-  assign cpu_stream.valid     = 1'b0;
-  assign cpu_stream.abort     = 1'b0;
-  assign cpu_stream.first     = 1'b0;
-  assign cpu_stream.last      = 1'b0;
-  assign cpu_stream.bytes     = '0;
-  assign cpu_stream.frame_len = '0;
-  assign cpu_stream.src_port  = '0;
-  assign cpu_stream.tclass    = '0;
-  assign cpu_stream.reason    = reason_e'(0);
-  assign cpu_stream.data      = '0;
+  // CPU STREAM CELLS
+  logic                    cell_valid = 1'b0;
+  logic                    cell_abort = 1'b0;
+  logic                    cell_first = 1'b0;
+  logic                    cell_last = 1'b0;
+  logic [CELL_BYTES_W-1:0] cell_bytes = '0;
+  logic [       LEN_W-1:0] cell_frame_len = '0;
+  logic [      PORT_W-1:0] cell_src_port = '0;
+  tclass_t                 cell_tclass = '0;
+  reason_e                 cell_reason = reason_e'(0);
+  logic [      CELL_W-1:0] cell_data = '0;
+  logic                    cpu_ready = 1'b1;
+
+  assign cpu_stream.valid     = cell_valid;
+  assign cpu_stream.abort     = cell_abort;
+  assign cpu_stream.first     = cell_first;
+  assign cpu_stream.last      = cell_last;
+  assign cpu_stream.bytes     = cell_bytes;
+  assign cpu_stream.frame_len = cell_frame_len;
+  assign cpu_stream.src_port  = cell_src_port;
+  assign cpu_stream.tclass    = cell_tclass;
+  assign cpu_stream.reason    = cell_reason;
+  assign cpu_stream.data      = cell_data;
 
   kt_host #(
       .NUM_PORTS(NUM_PORTS),
@@ -110,7 +123,7 @@ module kt_host_tb #(
       .s_axil_rdata     (s_axil_rdata),
       .s_axil_rresp     (s_axil_rresp),
       .m_axis_cpu_tvalid(m_axis_cpu_tvalid),
-      .m_axis_cpu_tready(1'b1),
+      .m_axis_cpu_tready(cpu_ready),
       .m_axis_cpu_tdata (m_axis_cpu_tdata),
       .m_axis_cpu_tkeep (m_axis_cpu_tkeep),
       .m_axis_cpu_tlast (m_axis_cpu_tlast),
@@ -208,8 +221,34 @@ module kt_host_tb #(
   // AXI4-LITE DRIVER
   // Each task starts right after a clock edge and returns right after the edge that ends
   // its response handshake.
+  // A hold keeps bready or rready low for that many cycles after the address is taken.
+  task automatic response_hold(int unsigned hold, bit write);
+    logic        seen;
+    logic [33:0] first_response;
+    logic [33:0] response;
+    seen = 1'b0;
+    first_response = '0;
+    repeat (hold) begin
+      @(posedge core_clk);
+      response = write ? {32'd0, s_axil_bresp} : {s_axil_rdata, s_axil_rresp};
+      if (write ? s_axil_bvalid : s_axil_rvalid) begin
+        checks++;
+        if (seen && response !== first_response) fail("response changed while its ready was low");
+        if (!seen) first_response = response;
+        seen = 1'b1;
+      end else if (seen) begin
+        fail("response withdrawn while its ready was low");
+      end
+    end
+    if (hold != 0) begin
+      checks++;
+      if (!seen) fail("no response while its ready was held low");
+    end
+  endtask
+
   task automatic axil_write(input logic [REG_ADDR_W-1:0] addr, input logic [31:0] data,
-                            input logic [3:0] strobes, output logic [1:0] resp);
+                            input logic [3:0] strobes, output logic [1:0] resp,
+                            input int unsigned hold = 0);
     s_axil_awvalid <= 1'b1;
     s_axil_awaddr  <= addr;
     s_axil_wvalid  <= 1'b1;
@@ -218,6 +257,7 @@ module kt_host_tb #(
     do @(posedge core_clk); while (!(s_axil_awready && s_axil_wready));
     s_axil_awvalid <= 1'b0;
     s_axil_wvalid  <= 1'b0;
+    response_hold(hold, 1'b1);
     s_axil_bready  <= 1'b1;
     do @(posedge core_clk); while (!s_axil_bvalid);
     resp = s_axil_bresp;
@@ -225,11 +265,12 @@ module kt_host_tb #(
   endtask
 
   task automatic axil_read(input logic [REG_ADDR_W-1:0] addr, output logic [31:0] data,
-                           output logic [1:0] resp);
+                           output logic [1:0] resp, input int unsigned hold = 0);
     s_axil_arvalid <= 1'b1;
     s_axil_araddr  <= addr;
     do @(posedge core_clk); while (!s_axil_arready);
     s_axil_arvalid <= 1'b0;
+    response_hold(hold, 1'b0);
     s_axil_rready  <= 1'b1;
     do @(posedge core_clk); while (!s_axil_rvalid);
     data = s_axil_rdata;
@@ -611,6 +652,379 @@ module kt_host_tb #(
              cpu_frames_sent, cpu_frames_seen, cpu_min_gap);
   endtask
 
+  // CPU STREAM MODEL
+  // The cell driver stands in for the buffer manager. It spends a credit on every cell, none
+  // on an abort, and queues the beats that each cell must give on m_axis_cpu. A frame cut by
+  // an abort after some of its cells ends with one beat that has tkeep zero and tlast set.
+  localparam int unsigned HOST_IRQ_STATUS = 'h0020;
+  localparam int unsigned HOST_CPU_RX_FRAMES = 'h0100;
+  localparam int unsigned HOST_CPU_RX_OCTETS = 'h0108;
+  localparam int unsigned HOST_CPU_RX_ABORTS = 'h0110;
+  localparam int unsigned IRQ_CPU_RX = 16;
+  localparam int unsigned IRQ_CPU_RX_ABORT = 17;
+  localparam int unsigned STREAM_TIMEOUT = 2000;
+
+  typedef struct {
+    logic [WORD_W-1:0]     data;
+    logic [WORD_BYTES-1:0] keep;
+    logic                  last;
+    int unsigned           frame;
+  } out_beat_t;
+
+  out_beat_t   out_expected  [$];
+  int unsigned stream_frames = 0;  // frames sent whole or aborted on the cell stream
+  int unsigned stream_whole = 0;
+  int unsigned stream_aborts = 0;
+  longint      stream_octets = 0;
+  int unsigned cell_credits = TX_CELL_CREDITS;
+  int unsigned done_seen = 0;
+  int unsigned beats_seen = 0;
+  int unsigned null_beats_seen = 0;
+  int unsigned frame_next = 0;
+
+  // Meets of an abort with a frame end, probed inside the design only to show that the
+  // stimulus reaches them.
+  int unsigned meets = 0;
+  longint      meet_cycle = -1;
+  longint      meet_dones [$];  // cycles of the done pulses near the last meet
+
+  function automatic logic [7:0] frame_octet(int unsigned frame, int unsigned octet);
+    return 8'(frame * 41 + octet * 7 + (octet >> 8));
+  endfunction
+
+  function automatic logic [WORD_W-1:0] frame_meta(int unsigned frame, int unsigned octets);
+    logic [WORD_W-1:0] meta;
+    meta        = '0;
+    meta[3:0]   = 4'(frame % NUM_PORTS);
+    meta[11:8]  = 4'(frame % 7);
+    meta[18:16] = 3'(frame);
+    meta[42:32] = 11'(octets);
+    return meta;
+  endfunction
+
+  function automatic int unsigned frame_cells(int unsigned octets);
+    return (octets + CELL_BYTES - 1) / CELL_BYTES;
+  endfunction
+
+  task automatic cell_send(int unsigned frame, int unsigned octets, int unsigned index);
+    int unsigned       cells;
+    int unsigned       bytes;
+    int unsigned       words;
+    logic [CELL_W-1:0] data;
+    logic [WORD_W-1:0] meta;
+    cells = frame_cells(octets);
+    bytes = octets - CELL_BYTES * index;
+    if (bytes > CELL_BYTES) bytes = CELL_BYTES;
+    words = (bytes + WORD_BYTES - 1) / WORD_BYTES;
+    data  = '0;
+    for (int unsigned octet = 0; octet < bytes; octet++) begin
+      data[8*octet+:8] = frame_octet(frame, CELL_BYTES * index + octet);
+    end
+    meta = frame_meta(frame, octets);
+
+    // Expected beats
+    if (index == 0) out_expected.push_back('{meta, '1, 1'b0, frame});
+    for (int unsigned word = 0; word < words; word++) begin
+      out_beat_t beat;
+      int unsigned left;
+      left       = bytes - WORD_BYTES * word;
+      beat.data  = data[WORD_W*word+:WORD_W];
+      beat.keep  = (left >= WORD_BYTES) ? '1 : WORD_BYTES'((1 << left) - 1);
+      beat.last  = (index == cells - 1) && (word == words - 1);
+      beat.frame = frame;
+      out_expected.push_back(beat);
+    end
+
+    while (cell_credits == 0) @(posedge core_clk);
+    cell_credits--;
+    cell_valid     <= 1'b1;
+    cell_abort     <= 1'b0;
+    cell_first     <= (index == 0);
+    cell_last      <= (index == cells - 1);
+    cell_bytes     <= CELL_BYTES_W'(bytes);
+    cell_frame_len <= LEN_W'(octets);
+    cell_src_port  <= meta[0+:PORT_W];
+    cell_tclass    <= meta[18:16];
+    cell_reason    <= reason_e'(meta[11:8]);
+    cell_data      <= data;
+    @(posedge core_clk);
+    cell_valid <= 1'b0;
+  endtask
+
+  task automatic frame_send(int unsigned octets);
+    int unsigned frame;
+    frame = frame_next++;
+    for (int unsigned index = 0; index < frame_cells(octets); index++) begin
+      cell_send(frame, octets, index);
+    end
+    stream_frames++;
+    stream_whole++;
+    stream_octets += octets;
+  endtask
+
+  // The first cells of a frame, the abort to follow separately.
+  task automatic frame_start(int unsigned octets, int unsigned cells);
+    int unsigned frame;
+    frame = frame_next;
+    for (int unsigned index = 0; index < cells; index++) cell_send(frame, octets, index);
+  endtask
+
+  task automatic abort_send(int unsigned cells_sent);
+    if (cells_sent != 0) out_expected.push_back('{'0, '0, 1'b1, frame_next});
+    frame_next++;
+    stream_frames++;
+    stream_aborts++;
+    cell_valid     <= 1'b1;
+    cell_abort     <= 1'b1;
+    cell_first     <= 1'b0;
+    cell_last      <= 1'b0;
+    cell_bytes     <= '0;
+    cell_frame_len <= '0;
+    cell_data      <= '0;
+    @(posedge core_clk);
+    cell_valid <= 1'b0;
+    cell_abort <= 1'b0;
+  endtask
+
+  /* verilator lint_off BLKSEQ */  // testbench monitor
+  always @(posedge core_clk) begin
+    if (core_rst_n) begin
+      if (cpu_stream.credit) begin
+        cell_credits++;
+        checks++;
+        if (cell_credits > TX_CELL_CREDITS) fail("credit returned for no cell");
+      end
+
+      if (u_host.u_cpu_out.current_valid_q && u_host.u_cpu_out.current_q.marker &&
+          u_host.u_cpu_out.frame_end_fire) begin
+        meets++;
+        meet_cycle = cycle;
+        meet_dones.delete();
+      end
+      if (cpu_stream.done) begin
+        done_seen++;
+        if (meet_cycle >= 0 && cycle - meet_cycle <= 3) meet_dones.push_back(cycle);
+      end
+
+      if (m_axis_cpu_tvalid && cpu_ready) begin
+        out_beat_t   expected;
+        logic [WORD_W-1:0] lanes;
+        beats_seen++;
+        if (m_axis_cpu_tkeep == '0) null_beats_seen++;
+        if (out_expected.size() == 0) begin
+          fail($sformatf("beat to the CPU with none expected: data %h keep %h last %b",
+                         m_axis_cpu_tdata, m_axis_cpu_tkeep, m_axis_cpu_tlast));
+        end else begin
+          expected = out_expected.pop_front();
+          lanes = '0;
+          for (int lane = 0; lane < WORD_BYTES; lane++) begin
+            if (expected.keep[lane]) lanes[8*lane+:8] = 8'hFF;
+          end
+          checks++;
+          if (m_axis_cpu_tkeep !== expected.keep || m_axis_cpu_tlast !== expected.last ||
+              (m_axis_cpu_tdata & lanes) !== (expected.data & lanes)) begin
+            fail($sformatf("frame %0d beat: data %h keep %h last %b", expected.frame,
+                           m_axis_cpu_tdata, m_axis_cpu_tkeep, m_axis_cpu_tlast));
+            fail($sformatf("  expected data %h keep %h last %b", expected.data, expected.keep,
+                           expected.last));
+          end
+        end
+      end
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
+  // Waits until every expected beat has left and every frame has its done, then checks
+  // that no more come and that every credit is back.
+  task automatic stream_settle(string what);
+    int unsigned waited;
+    waited = 0;
+    while ((out_expected.size() != 0 || done_seen < stream_frames) && waited < STREAM_TIMEOUT) begin
+      @(posedge core_clk);
+      waited++;
+    end
+    repeat (8) @(posedge core_clk);
+    checks++;
+    if (out_expected.size() != 0) begin
+      fail($sformatf("%s: %0d beats to the CPU never came", what, out_expected.size()));
+    end
+    expect_value({what, ": done pulses"}, done_seen, stream_frames);
+    expect_value({what, ": credits back"}, cell_credits, TX_CELL_CREDITS);
+  endtask
+
+  task automatic counter_check(int unsigned offset, longint wanted, string what,
+                               int unsigned hold = 0);
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    axil_read(address(WINDOW_HOST, offset), data, resp, hold);
+    expect_value({what, " low response"}, 32'(resp), 32'(RESP_OKAY));
+    expect_value({what, " low"}, data, wanted[31:0]);
+    axil_read(address(WINDOW_HOST, offset + 4), data, resp, hold);
+    expect_value({what, " high response"}, 32'(resp), 32'(RESP_OKAY));
+    expect_value({what, " high"}, data, wanted[63:32]);
+  endtask
+
+  task automatic stream_counters_check(int unsigned hold);
+    counter_check(HOST_CPU_RX_FRAMES, stream_whole, "CPU_RX_FRAMES", hold);
+    counter_check(HOST_CPU_RX_OCTETS, stream_octets, "CPU_RX_OCTETS", hold);
+    counter_check(HOST_CPU_RX_ABORTS, stream_aborts, "CPU_RX_ABORTS", hold);
+  endtask
+
+  // Aborts in the middle of a frame, after its first beats have left and while its cells are
+  // still held, before any cell of a frame, and across a stall of m_axis_cpu. Whole frames
+  // around them must leave intact. The counters and the interrupt bits are read with the
+  // response ready held low.
+  task automatic test_cpu_abort();
+    logic [31:0] data;
+    logic [ 1:0] resp;
+
+    frame_send(100);
+    stream_settle("frame before any abort");
+
+    // Abort after the first beats of the frame have left
+    frame_start(300, 2);
+    stream_settle("first cells of a frame");
+    abort_send(2);
+    frame_send(70);
+    stream_settle("abort after the first beats left");
+
+    // Abort with cells of the frame still held
+    frame_start(500, 3);
+    abort_send(3);
+    frame_send(64);
+    stream_settle("abort with cells held");
+
+    // Abort of a frame with one cell sent, then a short frame
+    frame_start(65, 1);
+    abort_send(1);
+    frame_send(1);
+    stream_settle("abort after one cell");
+
+    // Abort before any cell, at idle and after a settled frame
+    abort_send(0);
+    frame_send(128);
+    stream_settle("abort before any cell");
+    abort_send(0);
+    repeat (20) @(posedge core_clk);
+    abort_send(0);
+    frame_send(129);
+    stream_settle("two aborts before any cell");
+
+    // Stall across an abort of an open frame
+    cpu_ready <= 1'b0;
+    frame_start(230, 3);
+    repeat (5) @(posedge core_clk);
+    abort_send(3);
+    repeat (40) @(posedge core_clk);
+    checks++;
+    if (out_expected.size() == 0) fail("beats left while tready was low");
+    cpu_ready <= 1'b1;
+    frame_send(190);
+    stream_settle("abort across a stall");
+
+    // Stall with a whole frame waiting and the next frame aborted behind it
+    cpu_ready <= 1'b0;
+    frame_send(60);
+    repeat (6) @(posedge core_clk);
+    frame_start(200, 2);
+    abort_send(2);
+    repeat (30) @(posedge core_clk);
+    cpu_ready <= 1'b1;
+    frame_send(1518);
+    stream_settle("abort behind a stalled frame");
+
+    // Release of tready in the cycle the abort is sent
+    cpu_ready <= 1'b0;
+    frame_start(90, 1);
+    repeat (3) @(posedge core_clk);
+    cpu_ready <= 1'b1;
+    abort_send(1);
+    frame_send(90);
+    stream_settle("abort as tready rises");
+
+    checks++;
+    if (null_beats_seen != 6) fail($sformatf("%0d null beats, expected 6", null_beats_seen));
+    stream_counters_check(9);
+
+    // Interrupt bits, cleared with bready held low
+    axil_read(address(WINDOW_HOST, HOST_IRQ_STATUS), data, resp, 5);
+    expect_value("IRQ_STATUS CPU_RX", 32'(data[IRQ_CPU_RX]), 32'(stream_whole != 0));
+    expect_value("IRQ_STATUS CPU_RX_ABORT", 32'(data[IRQ_CPU_RX_ABORT]), 32'(stream_aborts != 0));
+    axil_write(address(WINDOW_HOST, HOST_IRQ_STATUS),
+               32'((1 << IRQ_CPU_RX) | (1 << IRQ_CPU_RX_ABORT)), 4'b1111, resp, 7);
+    expect_value("IRQ_STATUS clear response", 32'(resp), 32'(RESP_OKAY));
+    axil_read(address(WINDOW_HOST, HOST_IRQ_STATUS), data, resp);
+    expect_value("IRQ_STATUS CPU bits after clear", 32'(data[IRQ_CPU_RX_ABORT:IRQ_CPU_RX]), 0);
+    $display("CPU stream: %0d frames, %0d whole, %0d aborted, %0d beats, %0d null beats",
+             stream_frames, stream_whole, stream_aborts, beats_seen, null_beats_seen);
+  endtask
+
+  // The frame's done and the abort's must be two pulses, the abort's one cycle later.
+  task automatic meet_check(int unsigned meets_before, string what);
+    if (meets == meets_before) return;
+    expect_value({what, ": done pulses at the meet"}, meet_dones.size(), 2);
+    if (meet_dones.size() == 2) begin
+      expect_value({what, ": cycles between the done pulses"},
+                   32'(meet_dones[1] - meet_dones[0]), 1);
+    end
+  endtask
+
+  // An abort before any cell of its frame, sent right after the last cell of a frame or
+  // queued behind a stalled frame, is handled in the cycle of that frame's end.
+  task automatic test_cpu_abort_meet();
+    for (int unsigned delay = 0; delay < 6; delay++) begin
+      int unsigned meets_before;
+      string       what;
+      meets_before = meets;
+      what = $sformatf("abort %0d cycles after a frame", delay);
+      frame_send(130);
+      repeat (delay) @(posedge core_clk);
+      abort_send(0);
+      frame_send(61);
+      stream_settle(what);
+      meet_check(meets_before, what);
+    end
+
+    for (int unsigned delay = 0; delay < 6; delay++) begin
+      int unsigned meets_before;
+      string       what;
+      meets_before = meets;
+      what = $sformatf("tready up %0d cycles after an abort", delay);
+      cpu_ready <= 1'b0;
+      frame_send(60);
+      repeat (4) @(posedge core_clk);
+      abort_send(0);
+      repeat (delay) @(posedge core_clk);
+      cpu_ready <= 1'b1;
+      frame_send(75);
+      stream_settle(what);
+      meet_check(meets_before, what);
+    end
+
+    // Aborts with and without cells behind a stalled frame
+    begin
+      int unsigned meets_before;
+      meets_before = meets;
+      cpu_ready <= 1'b0;
+      frame_send(60);
+      repeat (6) @(posedge core_clk);
+      abort_send(0);
+      frame_start(200, 2);
+      abort_send(2);
+      repeat (30) @(posedge core_clk);
+      cpu_ready <= 1'b1;
+      frame_send(1518);
+      stream_settle("aborts behind a stalled frame");
+      meet_check(meets_before, "aborts behind a stalled frame");
+    end
+
+    checks++;
+    if (meets == 0) fail("no abort met the end of a frame");
+    stream_counters_check(4);
+    $display("CPU stream: %0d frames, %0d aborted, %0d aborts met a frame end", stream_frames,
+             stream_aborts, meets);
+  endtask
+
   // SEQUENCE
   string test_name;
 
@@ -626,6 +1040,8 @@ module kt_host_tb #(
       "late": test_late();
       "reset": test_reset();
       "cpu_pace": test_cpu_pace();
+      "cpu_abort": test_cpu_abort();
+      "cpu_abort_meet": test_cpu_abort_meet();
       default: fail({"unknown test ", test_name});
     endcase
 

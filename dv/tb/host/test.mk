@@ -1,12 +1,16 @@
-# Host testbench: AXI4-Lite against register bus responders, late answers and resets, and
-# the start spacing of the CPU port.
+# Host testbench: AXI4-Lite against register bus responders, late answers and resets, the
+# start spacing of the CPU port and aborts on the CPU stream.
 
 HOST_TB_DIR := $(BUILD)/vhost
 HOST_TB_RTL = $(shell cat rtl/host/kt_host.f)
 HOST_TB_CHK = $(wildcard rtl/host/*_chk.sv)
 HOST_TB_SOURCES := dv/tb/host/kt_host_tb_pkg.sv dv/tb/host/kt_host_tb_responder.sv \
 	dv/tb/host/kt_host_tb.sv
-HOST_TB_TESTS := access late reset cpu_pace
+HOST_TB_TESTS := access late reset cpu_pace cpu_abort cpu_abort_meet
+
+# Tests that fail on the current design, named in the host note's testbench section. They
+# still run, and their failure is reported without failing the target.
+HOST_TB_KNOWN_FAIL := cpu_abort_meet
 
 TEST_TARGETS += test-host
 
@@ -27,9 +31,14 @@ test-host: $(HOST_TB_DIR)/Vkt_host_tb
 				&& grep -q '^TEST PASSED' $$log; then \
 			echo "PASS: host_$$test"; \
 		else \
-			echo "FAIL: host_$$test"; \
+			case " $(HOST_TB_KNOWN_FAIL) " in \
+			*" $$test "*) \
+				echo "RESULT KNOWN-FAIL host_$$test";; \
+			*) \
+				echo "FAIL: host_$$test"; \
+				failed=$$((failed + 1));; \
+			esac; \
 			grep -m 12 -E 'ERROR|Error|Assert|%|FAILED' $$log | sed 's/^/    /' || true; \
-			failed=$$((failed + 1)); \
 		fi; \
 		[ -z "$${KT_FIRST_FAIL:-}" ] || [ $$failed -eq 0 ] || break; \
 	done; \
