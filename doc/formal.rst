@@ -119,17 +119,23 @@ Results
      - 6 of 6 reached by step 21
      - 48 s
    * - ``formal-async_fifo-start``
-     - clock-crossing FIFO, depth 8, reset only at start
+     - clock-crossing FIFO, depth 8, released at start, no reset
      - bounded
      - 44
      - pass
-     - 167 s
+     - 941 s
    * - ``formal-async_fifo-reset``
      - clock-crossing FIFO, depth 8, either side reset at any edge
      - bounded
+     - 54
+     - pass
+     - 1123 s
+   * - ``formal-async_fifo-cover``
+     - clock-crossing FIFO, depth 8
+     - cover
      - 40
-     - fail at step 29
-     - 88 s
+     - 6 of 6 reached by step 24
+     - 172 s
    * - ``formal-sim-eg_queues``
      - descriptor queue harness in the simulator
      - simulation
@@ -419,11 +425,14 @@ Clock-crossing FIFO
 The harness (``kt_fv_async_fifo``) runs ``kt_async_fifo`` at depth 8 with two free clocks
 (``multiclock on``), so every ratio and phase of the two clocks is included. Each reset is
 a flop of its own clock domain, asserted at the first edge. In the ``reset`` task it may be
-asserted again at any later edge of its clock, for any number of cycles. Writes are issued
-only while ``wr_ready`` is asserted and ``wr_full`` is clear, and pops only while
-``rd_valid`` is asserted. Words are numbered in push order. A clear of the write pointer
-may drop the words not yet read, so the first word read after a clear of the read pointer
-must be the first word pushed after the clear of the write pointer.
+asserted again at any later edge of its clock, for any number of cycles, also in the middle
+of a handshake. The handshake synchronizers and acknowledges are not reset, so the proof
+starts with them flushed, as a power-up reset longer than one handshake leaves them. The
+requests and the pointers start anywhere. Writes are issued only while ``wr_ready`` is
+asserted and ``wr_full`` is clear, and pops only while ``rd_valid`` is asserted. Words are
+numbered in push order. A clear of the write pointer may drop the words not yet read, so the
+first word read after a clear of the read pointer must be the first word pushed after the
+clear of the write pointer.
 
 .. list-table::
    :header-rows: 1
@@ -433,43 +442,47 @@ must be the first word pushed after the clear of the write pointer.
    * - A popped word is the next number after the last popped word, or after a clear the
        first number pushed since the write side's clear (order, no loss, no duplicate, no
        stale word).
-     - none in ``kt_async_fifo_chk``
+     - the word order assertion in ``kt_async_fifo_chk``
    * - The write Gray pointer changes by more than one bit only at an edge where the read
        side is not active, and the same for the read pointer (the design review's DR-8).
      - the two Gray pointer assertions in ``kt_async_fifo_chk``
    * - The write side never holds more than 8 words.
      - the occupancy assertion in ``kt_async_fifo_chk``
+   * - The read side is released with both pointers at zero and the write side frozen, and
+       the write side with both pointers at zero.
+     - the two release assertions in ``kt_async_fifo_chk``
+   * - A side whose hold has been high for three edges of the far clock has frozen the far
+       side (a port whose far domain is in reset is down).
+     - the two hold assertions in ``kt_async_fifo_chk``
 
-The full proof with PDR did not converge within five minutes, so both tasks are bounded.
-Depth 44 global steps is about 20 edges of each clock, enough to fill the FIFO, drain it
-and wrap the pointers. Left out: metastability itself, which the model of the
-synchronizers as plain flops cannot show, and depths other than 8.
+The ``reset`` task is bounded, because a full proof with PDR ran for six minutes without
+converging. One handshake needs at least 36 steps, since it is a chain of 18 clock edges
+that each follow the one before and are at least two steps apart. Depth 54 therefore holds
+the power-up handshake of both sides when both clocks tick at every second step, a second
+reset of either side at any step of it, and the whole handshake that a second reset up to
+step 18 starts. A later second reset and any third one are covered by the Murphi model, for
+any number of handshakes. The ``start`` task begins where the first handshake ends, with
+both sides released, so its 44 steps fill the FIFO, drain it and wrap the pointers.
 
-Failing case
-------------
+The cover task reaches, after a first release, a second reset of either side while its
+request is up and while the acknowledge of its request has not yet fallen, which are the
+cases that broke the earlier handshake. It also reaches a full FIFO and ``DEPTH`` plus one
+words popped in order. Left out: metastability itself, which the model of
+the synchronizers as plain flops cannot show and the Murphi model covers
+(``doc/fifo_reset_model.rst``), a power-up with stale synchronizers, and depths other than
+8. The FIFO's run times were taken while other proofs, a model check and the top-level tests
+ran on the same machine.
 
-The ``reset`` task fails at step 29. The read side is reset a second time shortly after
-the handshake of its first reset has finished, and takes the first handshake's acknowledge
-as the answer to the new request.
+Earlier handshake
+-----------------
 
-#. The read side is reset. The write side acknowledges (``wr_ack_q``), the read side
-   drops its request and waits, and the write side then drops ``wr_ack_q``.
-#. The read side is reset again before its synchronizer has passed on the fall of
-   ``wr_ack_q``. ``rd_req_q`` is set while ``rd_sees_wr_ack`` is still high from the first
-   handshake, so ``rd_req_q`` clears at once, ``rd_wait_q`` waits for the stale
-   acknowledge to fall, and the read side becomes active again.
-#. The write side has not yet seen the new request, so it is still active and pushes
-   word 0. The read side samples the write pointer at 1.
-#. The write side then sees the short request pulse and clears its pointer to 0 while the
-   read side is sampling it.
-
-Expected: after the second reset the read side stays frozen until the write side has
-cleared its pointer and released it, and the first word read is the first word pushed
-after that clear (number 1). Observed: the read side pops word 0, which the write side had
-already discarded, and its synchronized write pointer then moves back from 1 to 0. From
-then on the two pointers no longer agree. The window is a few far-side
-clock edges wide, so a reset source that holds reset for longer than the handshake round
-trip will not show it, but a short reset pulse or a slow far clock will. A likely fix is to
-accept an acknowledge only after it has been seen low since the request was raised.
-
-The trace is ``build/formal/async_fifo_reset/engine_0/trace.vcd``.
+Before the redesign the ``reset`` task failed at step 29. The read side was reset a second
+time shortly after the handshake of its first reset had finished, took the first
+handshake's acknowledge as the answer to the new request, and was released while the write
+side still held its pointer. It popped a word that the write side had discarded, and its
+synchronized write pointer then moved back from 1 to 0. Three patches that kept the request
+set by reset failed their proofs. The Murphi model showed why: a reset that cuts a request
+short, or raises one while an earlier acknowledge is still up, leaves an acknowledge that a
+later request takes as its own, however that acknowledge is filtered. The handshake now does
+neither (``doc/rx_mm.rst``, section "Clock-crossing FIFO"), the model finds no error, and
+the ``reset`` task passes.

@@ -159,53 +159,113 @@ takes a transfer while the logic behind it is in reset.
 Reset handshake
 ~~~~~~~~~~~~~~~
 
-A pointer must never jump to zero while the other side samples it, or that side could
-read a mixture of old and new Gray bits and take stale words again. So a reset is first
-announced to the other side, and the pointers are only cleared while both synchronizers of
-the pointers are held. Each side has a request flop, an acknowledge flop and a wait flop,
-and sees the other side's request and acknowledge through a two-stage synchronizer.
+A pointer must never jump to zero while the other side samples it, or that side could read a
+mixture of old and new Gray bits and take stale words again. So a reset of one side reaches
+the other side first, both sides freeze, both pointers are cleared while the other side is
+frozen, and the sides are released in order. The handshake was decided with a Murphi model
+(``doc/fifo_reset_model.rst``). Each side drives four flops to the other side, and sees the
+other side's through two-stage synchronizers.
 
 .. list-table::
    :header-rows: 1
 
-   * - Step
-     - Side that was reset (initiator)
-     - Other side (responder)
+   * - Flop
+     - Reset
+     - Meaning
+   * - ``again``
+     - set
+     - The side was reset after its last request and owes one more.
+   * - ``req``
+     - not reset
+     - Request. Rises out of reset when ``again`` is set and the far acknowledge is seen low.
+       Falls when the far acknowledge is seen high, and at that edge the side clears its own
+       pointer.
+   * - ``hold``
+     - set
+     - Freezes the far side. Falls when ``again``, ``req`` and the seen acknowledge are all
+       low.
+   * - ``ack``
+     - not reset
+     - A third flop behind the synchronizer of the far request, so always its delayed copy.
+   * - ``up``
+     - cleared
+     - Read side only. The read side is released. The write side waits for it.
+
+A side that sees the far request high clears its own pointer at every such edge. A side is
+released when it is out of reset, its own ``again``, ``req`` and ``hold`` are low, it sees
+neither the far request nor the far hold, and (write side only) it sees the read side's
+``up``. Its pointer synchronizer is held at zero while it is not released.
+
+The request never falls before it is acknowledged and never rises while an earlier
+acknowledge is still up, and the acknowledge is a delayed copy of the request through a
+reset of either side. So each acknowledge answers the request that is up, however short and
+however often the resets come. A reset in the middle of a handshake only asks for one more
+request after the current one. The far side is frozen by ``hold`` from the reset until the
+whole handshake is done, so no pointer moves in between and the order of the clears does not
+matter.
+
+The read side is released first, with both pointers at zero, and the write side after it has
+seen ``up``. The write pointer therefore stays at zero until the read side samples it, and
+the read pointer cannot move before the write side is released. Each synchronizer restarts
+from a zero that matches the far pointer and then follows it by single Gray steps. When both
+sides are reset together, each runs its own request and answers the other, and the same rules
+apply.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step after the reset ends
+     - Reset side
+     - Other side
    * - 1
-     - Reset sets the request. Outputs inactive. Its pointer keeps its old value.
-     -
+     - Raises ``req`` (one edge)
+     - Frozen since ``hold`` arrived
    * - 2
      -
-     - Sees the request. Freezes (outputs inactive, its synchronizer of the initiator's
-       pointer held at zero), clears its own pointer, and acknowledges a cycle later.
+     - Sees ``req``, clears its pointer and raises ``ack`` (three edges)
    * - 3
-     - Out of reset, sees the acknowledge. Clears its own pointer, drops the request and
-       waits.
+     - Sees ``ack``, clears its pointer and drops ``req`` (three edges)
      -
    * - 4
      -
-     - Sees the request fall. Drops the acknowledge and is released.
+     - Sees ``req`` low and drops ``ack`` (three edges)
    * - 5
-     - Sees the acknowledge fall and is released.
+     - Sees ``ack`` low and drops ``hold`` (three edges)
+     -
+   * - 6
+     - If it is the read side, it was released at step 5
+     - Sees ``hold`` low (two edges). If it is the read side, it is released and raises
+       ``up`` one edge later
+   * - 7
+     - Whichever side is the write side sees ``up`` and is released (two edges)
      -
 
-A side is released (ready) when its request, wait and acknowledge flops are clear and it
-does not see a request from the other side. Its pointer synchronizer is held at zero while
-it is not released. The responder is released first, the initiator last, and the
-initiator's pointer is zero and still from step 3 until step 5, so each synchronizer
-starts from a zero that matches the far pointer and follows it by single Gray steps. When
-both sides are reset together, each acts as initiator and responder at once and the same
-rules apply. A second reset during the handshake restarts it from step 1.
+Each edge count is of the clock of the side that acts, and a synchronizer may take one edge
+more when its input changes close to an edge. The read side is released 7 write and 8 read
+edges after a write reset ends, and the write side 9 and 9. After a read reset the read side
+is released after 7 read and 6 write edges, and the write side after 8 and 8. With the
+receive clocks of this unit (6.4 ns write, 2.78 ns read) that comes to about 67 ns and
+83 ns after a receive reset and about 58 ns and 73 ns after a core reset, plus up to one
+period per crossing. A reset that ends while a request is up first finishes that request, which adds at
+most one more round trip. In the worst case, with both sides reset and a late catch at every
+crossing, the model bounds the whole handshake to 40 edges of the slower clock once both
+resets are released (``make model``).
 
-The words in the FIFO at a reset of either side are discarded. No word is read twice and
-no word written after the release is lost. With the receive clocks of this unit the read
-side is ready about 26 ns and the write side about 45 ns after a receive reset ends, and
-the write side about 24 ns and the read side about 31 ns after a core reset ends.
+The words in the FIFO at a reset of either side are discarded. A reader that has not yet
+seen a write reset may still pop words written before it, for at most three read edges. No
+word is read twice, and no word written after the release is lost.
 
-A side whose far clock has stopped cannot complete the handshake. It stays not ready (and
-a reset side keeps its old pointer value) until the far clock runs again, and then the
-handshake completes as above. A side that is not reset is not affected by the far clock
-stopping: the reader drains what was written and then sees an empty FIFO.
+A side whose far clock has stopped cannot be acknowledged. If it is reset, it stays frozen
+(not ready, so the port is link-down) until the far clock runs again, and the handshake then
+completes as above. A side that is not reset is not affected by the far clock stopping. The
+reader drains what was written and then sees an empty FIFO, and the writer fills the FIFO and
+then sees it full.
+
+At power-up both resets must be asserted together for longer than one handshake (40 edges
+of the slower clock), which flushes the synchronizers and the acknowledges. They are not reset, and a stale acknowledge
+left in them could answer the first request. In a simulation that starts from unknown values
+the requests and acknowledges stay unknown, because nothing resets them, so such a
+simulation must give them a value.
 
 Checker
 ~~~~~~~
@@ -218,13 +278,11 @@ Checker
   clear, which happens only at an edge where the far side is frozen;
 - a synchronized pointer only moves forward, to a value the far pointer really held;
 - neither side ever sees more than ``DEPTH`` words;
+- the read side is released with both pointers at zero and the write side frozen, and the
+  write side with both pointers at zero;
+- a side holding its handshake for three edges of the far clock has frozen the far side;
 - words leave in the order they entered, none lost, repeated or left over from before a
   clear (each pushed word is numbered beside the storage).
-
-A second reset of one side that comes before the acknowledge of its previous handshake has
-fallen can release the read side early, so it pops a word the write side discarded. The
-proof ``formal-async_fifo-reset`` shows it, and the fault is open. A reset held longer than
-the handshake round trip (about 16 cycles of the slower clock) avoids it.
 
 ``kt_rx_mm_chk`` adds the check of the design review for the receive FIFO, where the
 write clock is the slower one: while the read side is released, the write pointer seen in

@@ -37,18 +37,28 @@ module kt_async_fifo #(
 
   logic [WIDTH-1:0] mem[DEPTH];
 
-  logic wr_req_q;  // this side was reset and asks the far side to freeze
-  logic wr_wait_q;  // own pointer cleared, waiting for the far side's release
-  logic wr_ack_q;  // far side's request seen, this side frozen
+  logic wr_again_q;  // reset since the last request, one more is due
+  logic wr_req_q;  // asks the read side to clear its pointer
+  logic wr_hold_q;  // read side must stay frozen
+  logic wr_ack_q;  // read side's request seen
   logic wr_sees_rd_req;
-  logic wr_sees_rd_ack;
+  logic wr_sees_rd_hold;
+  logic wr_sees_ack;
+  logic wr_sees_rd_up;
+  logic wr_raise;
+  logic wr_own_clear;
   logic wr_active;
   logic wr_clear;
+  logic rd_again_q;
   logic rd_req_q;
-  logic rd_wait_q;
+  logic rd_hold_q;
   logic rd_ack_q;
+  logic rd_up_q;  // read side released
   logic rd_sees_wr_req;
-  logic rd_sees_wr_ack;
+  logic rd_sees_wr_hold;
+  logic rd_sees_ack;
+  logic rd_raise;
+  logic rd_own_clear;
   logic rd_active;
   logic rd_clear;
   ptr_t wr_bin_q;
@@ -57,87 +67,124 @@ module kt_async_fifo #(
   ptr_t rd_gray_q;
 
   // WRITE SIDE HANDSHAKE
-
+  // The requests, the acknowledges and the handshake synchronizers are not reset, so that
+  // each acknowledge stays a delayed copy of the far request through a reset of either side.
+  // A power-up reset of both sides that lasts one handshake flushes them.
   kt_sync #(
-      .WIDTH(2)
+      .WIDTH(3)
   ) wr_handshake_sync (
       .clk(wr_clk),
-      .rst_n(wr_rst_n),
-      .async_in({rd_req_q, rd_ack_q}),
-      .sync_out({wr_sees_rd_req, wr_sees_rd_ack})
+      .rst_n(1'b1),
+      .async_in({rd_req_q, rd_hold_q, rd_ack_q}),
+      .sync_out({wr_sees_rd_req, wr_sees_rd_hold, wr_sees_ack})
   );
 
+  kt_sync wr_up_sync (
+      .clk(wr_clk),
+      .rst_n(wr_rst_n),
+      .async_in(rd_up_q),
+      .sync_out(wr_sees_rd_up)
+  );
+
+  // A request is raised only out of reset and after the acknowledge of the previous one has
+  // fallen, and is dropped only once acknowledged, so an acknowledge always answers the
+  // request that is up. A reset asks for one more request after the current one.
   always_ff @(posedge wr_clk) begin
     if (!wr_rst_n) begin
+      wr_again_q <= 1'b1;
+    end else if (wr_raise) begin
+      wr_again_q <= 1'b0;
+    end
+  end
+
+  assign wr_raise = wr_rst_n && wr_again_q && !wr_req_q && !wr_sees_ack;
+  assign wr_own_clear = wr_req_q && wr_sees_ack;
+
+  // Not reset: a reset must never cut a request short.
+  always_ff @(posedge wr_clk) begin
+    if (wr_raise) begin
       wr_req_q <= 1'b1;
-    end else if (wr_req_q && wr_sees_rd_ack) begin
+    end else if (wr_own_clear) begin
       wr_req_q <= 1'b0;
     end
   end
 
   always_ff @(posedge wr_clk) begin
     if (!wr_rst_n) begin
-      wr_wait_q <= 1'b0;
-    end else if (wr_req_q && wr_sees_rd_ack) begin
-      wr_wait_q <= 1'b1;
-    end else if (wr_wait_q && !wr_sees_rd_ack) begin
-      wr_wait_q <= 1'b0;
+      wr_hold_q <= 1'b1;
+    end else if (!wr_again_q && !wr_req_q && !wr_sees_ack) begin
+      wr_hold_q <= 1'b0;
     end
   end
 
+  // Always enabled: a third stage of the synchronizer.
   always_ff @(posedge wr_clk) begin
-    if (!wr_rst_n) begin
-      wr_ack_q <= 1'b0;
-    end else if (wr_ack_q != wr_sees_rd_req) begin
-      wr_ack_q <= wr_sees_rd_req;
-    end
+    wr_ack_q <= wr_sees_rd_req;
   end
 
-  assign wr_active = wr_rst_n && !wr_req_q && !wr_wait_q && !wr_ack_q && !wr_sees_rd_req;
+  // Released after the read side, so that each pointer synchronizer restarts from zero
+  // before the far pointer moves.
+  assign wr_active = wr_rst_n && !wr_again_q && !wr_req_q && !wr_hold_q && !wr_sees_rd_req &&
+      !wr_sees_rd_hold && wr_sees_rd_up;
 
-  // The pointer is cleared only while the read side is known to be frozen with its
-  // synchronizer held, either as initiator (acknowledged) or as responder.
-  assign wr_clear  = (wr_req_q && wr_sees_rd_ack) || wr_sees_rd_req;
+  // The pointer is cleared only while the read side is frozen with its synchronizer held,
+  // as initiator (own request acknowledged) or as responder.
+  assign wr_clear = wr_own_clear || wr_sees_rd_req;
 
   // READ SIDE HANDSHAKE
-
   kt_sync #(
-      .WIDTH(2)
+      .WIDTH(3)
   ) rd_handshake_sync (
       .clk(rd_clk),
-      .rst_n(rd_rst_n),
-      .async_in({wr_req_q, wr_ack_q}),
-      .sync_out({rd_sees_wr_req, rd_sees_wr_ack})
+      .rst_n(1'b1),
+      .async_in({wr_req_q, wr_hold_q, wr_ack_q}),
+      .sync_out({rd_sees_wr_req, rd_sees_wr_hold, rd_sees_ack})
   );
 
   always_ff @(posedge rd_clk) begin
     if (!rd_rst_n) begin
+      rd_again_q <= 1'b1;
+    end else if (rd_raise) begin
+      rd_again_q <= 1'b0;
+    end
+  end
+
+  assign rd_raise = rd_rst_n && rd_again_q && !rd_req_q && !rd_sees_ack;
+  assign rd_own_clear = rd_req_q && rd_sees_ack;
+
+  // Not reset: a reset must never cut a request short.
+  always_ff @(posedge rd_clk) begin
+    if (rd_raise) begin
       rd_req_q <= 1'b1;
-    end else if (rd_req_q && rd_sees_wr_ack) begin
+    end else if (rd_own_clear) begin
       rd_req_q <= 1'b0;
     end
   end
 
   always_ff @(posedge rd_clk) begin
     if (!rd_rst_n) begin
-      rd_wait_q <= 1'b0;
-    end else if (rd_req_q && rd_sees_wr_ack) begin
-      rd_wait_q <= 1'b1;
-    end else if (rd_wait_q && !rd_sees_wr_ack) begin
-      rd_wait_q <= 1'b0;
+      rd_hold_q <= 1'b1;
+    end else if (!rd_again_q && !rd_req_q && !rd_sees_ack) begin
+      rd_hold_q <= 1'b0;
     end
   end
+
+  // Always enabled: a third stage of the synchronizer.
+  always_ff @(posedge rd_clk) begin
+    rd_ack_q <= rd_sees_wr_req;
+  end
+
+  assign rd_active = rd_rst_n && !rd_again_q && !rd_req_q && !rd_hold_q && !rd_sees_wr_req &&
+      !rd_sees_wr_hold;
+  assign rd_clear = rd_own_clear || rd_sees_wr_req;
 
   always_ff @(posedge rd_clk) begin
     if (!rd_rst_n) begin
-      rd_ack_q <= 1'b0;
-    end else if (rd_ack_q != rd_sees_wr_req) begin
-      rd_ack_q <= rd_sees_wr_req;
+      rd_up_q <= 1'b0;
+    end else if (rd_up_q != rd_active) begin
+      rd_up_q <= rd_active;
     end
   end
-
-  assign rd_active = rd_rst_n && !rd_req_q && !rd_wait_q && !rd_ack_q && !rd_sees_wr_req;
-  assign rd_clear  = (rd_req_q && rd_sees_wr_ack) || rd_sees_wr_req;
 
   // WRITE POINTER
   ptr_t wr_bin_next;

@@ -11,6 +11,7 @@ module kt_async_fifo_chk #(
     input logic             wr_ready,
     input logic             wr_active,
     input logic             wr_clear,
+    input logic             wr_hold_q,
     input logic [PTR_W-1:0] wr_bin_q,
     input logic [PTR_W-1:0] wr_gray_q,
     input logic [PTR_W-1:0] wr_sees_rd_gray,
@@ -21,6 +22,7 @@ module kt_async_fifo_chk #(
     input logic             rd_ready,
     input logic             rd_active,
     input logic             rd_clear,
+    input logic             rd_hold_q,
     input logic [PTR_W-1:0] rd_bin_q,
     input logic [PTR_W-1:0] rd_gray_q,
     input logic [PTR_W-1:0] rd_sees_wr_gray
@@ -123,6 +125,32 @@ module kt_async_fifo_chk #(
   )) <= ptr_t'(DEPTH))
   else $error("write side holds more than DEPTH words");
 
+  // ORDER OF RELEASE
+  // The read side is released first. Each side is released with both pointers cleared and
+  // not moved since, so both pointer synchronizers restart from a zero that matches.
+  assert property (@(posedge rd_clk) $rose(
+      rd_active
+  ) |-> rd_bin_q == '0 && wr_bin_q == '0 && !wr_active)
+  else $error("read side released with a pointer from before the reset or after the write side");
+
+  assert property (@(posedge wr_clk) $rose(wr_active) |-> wr_bin_q == '0 && rd_bin_q == '0)
+  else $error("write side released with a pointer from before the reset");
+
+  // A held handshake freezes the far side within three far edges.
+  assert property (@(posedge rd_clk) $past(
+      wr_hold_q, 2
+  ) && $past(
+      wr_hold_q
+  ) && wr_hold_q |=> !rd_active)
+  else $error("read side active three edges into a write side handshake");
+
+  assert property (@(posedge wr_clk) $past(
+      rd_hold_q, 2
+  ) && $past(
+      rd_hold_q
+  ) && rd_hold_q |=> !wr_active)
+  else $error("write side active three edges into a read side handshake");
+
   // WORD ORDER
   // Every pushed word gets a running tag, kept here beside the storage. The clear of the
   // pointers may drop words, so the first word popped after the read side's clear must be
@@ -187,6 +215,8 @@ module kt_async_fifo_chk #(
   cover property (@(posedge rd_clk) $rose(rd_ready));
   cover property (@(posedge wr_clk) $rose(wr_ready));
   cover property (@(posedge wr_clk) wr_full);
+  cover property (@(posedge wr_clk) $fell(wr_rst_n) && wr_hold_q);
+  cover property (@(posedge rd_clk) $fell(rd_rst_n) && rd_hold_q);
 
 endmodule
 
@@ -200,6 +230,7 @@ bind kt_async_fifo kt_async_fifo_chk #(
     .wr_ready(wr_ready),
     .wr_active(wr_active),
     .wr_clear(wr_clear),
+    .wr_hold_q(wr_hold_q),
     .wr_bin_q(wr_bin_q),
     .wr_gray_q(wr_gray_q),
     .wr_sees_rd_gray(wr_sees_rd_gray),
@@ -210,6 +241,7 @@ bind kt_async_fifo kt_async_fifo_chk #(
     .rd_ready(rd_ready),
     .rd_active(rd_active),
     .rd_clear(rd_clear),
+    .rd_hold_q(rd_hold_q),
     .rd_bin_q(rd_bin_q),
     .rd_gray_q(rd_gray_q),
     .rd_sees_wr_gray(rd_sees_wr_gray)

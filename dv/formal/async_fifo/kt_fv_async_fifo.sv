@@ -17,8 +17,14 @@ module kt_fv_async_fifo #(
   typedef logic [SEQ_W-1:0] seq_t;
   typedef logic [PTR_W-1:0] ptr_t;
 
-  logic wr_rst_n = 1'b0;
-  logic rd_rst_n = 1'b0;
+`ifdef KT_FV_START_RELEASED
+  localparam logic START_UP = 1'b1;
+`else
+  localparam logic START_UP = 1'b0;
+`endif
+
+  logic wr_rst_n = START_UP;
+  logic rd_rst_n = START_UP;
   logic wr_valid;
   logic wr_full;
   logic wr_ready;
@@ -60,7 +66,8 @@ module kt_fv_async_fifo #(
 
   // RESETS
   // The harness alone relies on initial values. Each reset is a flop of its own clock domain,
-  // asserted until the first edge and free after it, so a side can be reset at any edge.
+  // asserted until the first edge (released from the start in the start and cover tasks) and
+  // free after it, so a side can be reset at any edge.
   logic wr_started_q = 1'b0;
   logic rd_started_q = 1'b0;
 
@@ -74,10 +81,37 @@ module kt_fv_async_fifo #(
     rd_started_q <= 1'b1;
   end
 
+  // The handshake synchronizers and acknowledges are not reset. A power-up reset longer
+  // than one handshake flushes them, so the proof starts from them flushed. The requests
+  // start anywhere.
+  always_comb begin
+    if (!wr_started_q && !rd_started_q) begin
+      assume (u_fifo.wr_handshake_sync.stage_q == '0);
+      assume (u_fifo.rd_handshake_sync.stage_q == '0);
+      assume (!u_fifo.wr_ack_q && !u_fifo.rd_ack_q);
+    end
+  end
+
 `ifdef KT_FV_RESET_AT_START
   always_comb begin
     assume (!wr_reset);
     assume (!rd_reset);
+  end
+`endif
+
+`ifdef KT_FV_START_RELEASED
+  // The start and cover tasks begin where the first handshake ends, with both sides
+  // released and both pointers and every synchronizer at zero.
+  always_comb begin
+    if (!wr_started_q && !rd_started_q) begin
+      assume (!u_fifo.wr_again_q && !u_fifo.wr_req_q && !u_fifo.wr_hold_q);
+      assume (!u_fifo.rd_again_q && !u_fifo.rd_req_q && !u_fifo.rd_hold_q && u_fifo.rd_up_q);
+      assume (u_fifo.wr_up_sync.stage_q == '1);
+      assume (u_fifo.wr_bin_q == '0 && u_fifo.wr_gray_q == '0);
+      assume (u_fifo.rd_bin_q == '0 && u_fifo.rd_gray_q == '0);
+      assume (u_fifo.wr_pointer_sync.stage_q == '0);
+      assume (u_fifo.rd_pointer_sync.stage_q == '0);
+    end
   end
 `endif
 
@@ -153,9 +187,77 @@ module kt_fv_async_fifo #(
     end
   end
 
+  // The read side is released first, each side with both pointers cleared and not moved since.
+  logic wr_active_q = START_UP;
+  logic rd_active_q = START_UP;
+
+  always_ff @(posedge wr_clk) begin
+    wr_active_q <= u_fifo.wr_active;
+    if (wr_started_q && u_fifo.wr_active && !wr_active_q) begin
+      assert (u_fifo.wr_bin_q == '0 && u_fifo.rd_bin_q == '0);
+    end
+  end
+
+  always_ff @(posedge rd_clk) begin
+    rd_active_q <= u_fifo.rd_active;
+    if (rd_started_q && u_fifo.rd_active && !rd_active_q) begin
+      assert (u_fifo.wr_bin_q == '0 && u_fifo.rd_bin_q == '0 && !u_fifo.wr_active);
+    end
+  end
+
+  // A side holding its handshake freezes the far side within three far edges, so a port whose
+  // far domain is in reset is down.
+  logic [1:0] wr_hold_age_q = '0;  // read edges that sampled the write hold
+  logic [1:0] rd_hold_age_q = '0;
+
+  always_ff @(posedge rd_clk) begin
+    if (!u_fifo.wr_hold_q) begin
+      wr_hold_age_q <= '0;
+    end else if (wr_hold_age_q != 2'd3) begin
+      wr_hold_age_q <= wr_hold_age_q + 1'b1;
+    end
+    if (wr_hold_age_q == 2'd3) begin
+      assert (!u_fifo.rd_active);
+    end
+  end
+
+  always_ff @(posedge wr_clk) begin
+    if (!u_fifo.rd_hold_q) begin
+      rd_hold_age_q <= '0;
+    end else if (rd_hold_age_q != 2'd3) begin
+      rd_hold_age_q <= rd_hold_age_q + 1'b1;
+    end
+    if (rd_hold_age_q == 2'd3) begin
+      assert (!u_fifo.wr_active);
+    end
+  end
+
   // COVERAGE
   always_ff @(posedge rd_clk) begin
     cover (rd_started_q && rd_pop && !rd_resync_q && (rd_expect_q == seq_t'(DEPTH + 1)));
+  end
+
+  // a second reset while the request of the previous handshake is up, and while its
+  // acknowledge has not yet fallen
+  logic wr_was_up_q = 1'b0;
+  logic rd_was_up_q = 1'b0;
+
+  always_ff @(posedge wr_clk) begin
+    if (wr_rst_n) begin
+      wr_was_up_q <= 1'b1;
+    end
+    cover (wr_was_up_q && !wr_rst_n && u_fifo.wr_req_q && !u_fifo.wr_again_q);
+    cover (wr_was_up_q && !wr_rst_n && u_fifo.wr_hold_q && !u_fifo.wr_req_q &&
+           !u_fifo.wr_again_q && u_fifo.wr_sees_ack);
+  end
+
+  always_ff @(posedge rd_clk) begin
+    if (rd_rst_n) begin
+      rd_was_up_q <= 1'b1;
+    end
+    cover (rd_was_up_q && !rd_rst_n && u_fifo.rd_req_q && !u_fifo.rd_again_q);
+    cover (rd_was_up_q && !rd_rst_n && u_fifo.rd_hold_q && !u_fifo.rd_req_q &&
+           !u_fifo.rd_again_q && u_fifo.rd_sees_ack);
   end
 
   always_ff @(posedge wr_clk) begin
