@@ -260,8 +260,7 @@ The checkers are bound to the submodules and listed only for simulation.
        request, and an answer with that tag never discarded while the host waits
    * - ``kt_host_cpu_out_chk``
      - Cells held never exceed the credits, no credit without a cell, entry queue never
-       overflows, no ``done`` in consecutive cycles, no valid in reset or before
-       initialization, beats held until taken, full ``tkeep`` before the last beat,
+       overflows, no valid in reset or before initialization, beats held until taken, full ``tkeep`` before the last beat,
        contiguous ``tkeep`` on the last, no frame ending on its metadata beat
    * - ``kt_host_cpu_in_chk``
      - No ready in reset or before initialization, start and end of frame in order, full
@@ -324,10 +323,10 @@ test runs in its own process with the checkers bound.
        behind a stalled frame. Both ``done``
        pulses come, the abort's one cycle after the frame's, and the next frame is whole
 
-``cpu_abort_meet`` is listed as a known failure in ``dv/tb/host/test.mk``. The design
-gives the abort's ``done`` one cycle after the frame's, as the rule under Requests that
-meet asks, but ``kt_host_cpu_out_chk`` forbids ``done`` in consecutive cycles, so its
-assertion stops the test at the first meet. One of the two rules has to change.
+The cell interface allows ``done`` in consecutive cycles, because the buffer manager
+registers each pulse before it merges it with its own. The checker once forbade it, which
+``cpu_abort_meet`` showed to contradict the rule under Requests that meet, so that
+assertion was removed.
 
 Synthesized alone for ASAP7 at the slow corner, with 500 ps of input and output delay,
 the unit has 12,356 cells, 3,944 of them flops, and meets the 2,778 ps clock with 137 ps to

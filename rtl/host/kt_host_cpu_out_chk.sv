@@ -51,9 +51,6 @@ module kt_host_cpu_out_chk
       cell_valid |-> 32'(entry_count_q) < ENTRIES)
   else $error("CPU stream entry queue overflow");
 
-  assert property (@(posedge core_clk) disable iff (!core_rst_n) cell_done |=> !cell_done)
-  else $error("done pulses in consecutive cycles");
-
   // AXI4-STREAM
   assert property (@(posedge core_clk) !(core_rst_n && bm_init_done) |-> !m_axis_cpu_tvalid)
   else $error("stream to the CPU valid in reset or before initialization");

@@ -10,7 +10,7 @@ HOST_TB_TESTS := access late reset cpu_pace cpu_abort cpu_abort_meet
 
 # Tests that fail on the current design, named in the host note's testbench section. They
 # still run, and their failure is reported without failing the target.
-HOST_TB_KNOWN_FAIL := cpu_abort_meet
+HOST_TB_KNOWN_FAIL :=
 
 TEST_TARGETS += test-host
 
