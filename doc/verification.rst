@@ -270,6 +270,19 @@ frame each before the traffic of the test starts.
      - ``VERIFY_STATE``, ``VERIFY_STATUS``, ``PREEMPT_ACTIVE`` and ``VERIFY_ATTEMPTS`` as
        specified, verify mPackets at the partner one verify time apart (within a
        transmit word and two core cycles), and the verify event
+   * - ``verify_restart_sweep``
+     - Port 1's partner ends a local fault while a change of ``VERIFY_LIMIT`` is issued at
+       each core cycle from 18 before to 4 after the link event on ``irq``, one restart each
+     - Every restart ends verified at the first attempt with ``PREEMPT_ACTIVE`` set, the
+       partner sees one verify mPacket for an early write and two for a late one, the
+       count rising once across the window, and every counter equals the model
+   * - ``hold_final_sweep``
+     - CPU frames to port 1: a pMAC frame that an express frame cuts with under 120 octets
+       left, and a second pMAC frame. HOLD is set at each core cycle of a window around
+       the final fragment and cleared 1.2 us later.
+     - The cut frame ends with its FCS and is never cut again, no pMAC mPacket starts
+       from 400 ns after the HOLD write until HOLD falls, ``MM_HOLD`` counts every rise,
+       and every other counter equals the model
    * - ``port_registers``
      - Every register of every port window after reset, all-ones and one-octet writes,
        writes to read-only registers and undecoded offsets, then good, cut, express,

@@ -2342,6 +2342,332 @@ bool test_verification(Harness& h) {
   return h.errors() == 0;
 }
 
+// SWEEPS OF ONE CORE CYCLE
+
+namespace {
+
+// Runs to the next rising edge of the core clock, where a posted access is issued
+void next_core_cycle(Harness& h) {
+  uint64_t cycle = h.core_cycles();
+  for (unsigned step = 0; step < 4 && h.core_cycles() == cycle; ++step) h.run_ns(1);
+}
+
+void run_to_cycle(Harness& h, uint64_t cycle) {
+  while (h.core_cycles() < cycle) {
+    uint64_t before = h.core_cycles();
+    next_core_cycle(h);
+    if (h.core_cycles() == before) return;
+  }
+}
+
+AxilMaster::Access finish_access(Harness& h, const std::string& what) {
+  for (unsigned cycle = 0; cycle < 4000 && !h.axil().front_done(); ++cycle) next_core_cycle(h);
+  if (!h.axil().front_done()) {
+    h.error(what + " never completed");
+    h.axil().reset();
+    return AxilMaster::Access{};
+  }
+  AxilMaster::Access access = h.axil().take();
+  if (access.response != 0) h.error(what + " answered " + std::to_string(access.response));
+  return access;
+}
+
+}  // namespace
+
+// Port 1's link comes back from a local fault while a change of VERIFY_LIMIT is issued,
+// one core cycle later at every restart, so that the restart meets the machine in
+// INIT_VERIFICATION, VERIFICATION_IDLE, SEND_VERIFY and WAIT_FOR_RESPONSE in turn. The
+// link event on irq marks the cycle at which the link came up, since it follows LINK_UP
+// by a fixed number of cycles whatever the write does.
+bool test_verify_restart_sweep(Harness& h) {
+  if (!bring_up(h, true)) return false;
+  prime(h);
+  const unsigned port = 1;
+  const unsigned express_src = 2;
+  const unsigned far_port = 3;
+  PortSide& side = h.side(port);
+  CounterSnapshot before = snapshot(h);
+  uint32_t status_address = port_reg(port, KT_PORT_STATUS);
+  uint32_t limit_address = port_reg(port, KT_PORT_VERIFY_LIMIT);
+  h.write(KT_WINDOW_HOST + KT_HOST_IRQ_ENABLE, 0);
+  h.write(KT_WINDOW_HOST + KT_HOST_IRQ_PORT_ENABLE,
+          KT_PORT_EVENT_LINK << KT_HOST_IRQ_PORT_SHIFT(port));
+  std::vector<uint8_t> unicast = h.load_cases("unicast.pcap").at(0);
+  std::vector<uint8_t> express = with_pcp(h.load_cases("express128.pcap").at(0), EXPRESS_CLASS);
+  uint32_t limit = 3;
+  auto field = [](uint32_t value, uint32_t mask, unsigned shift) { return (value & mask) >> shift; };
+
+  // One restart. The write is issued at offset cycles from the expected rise of irq, and
+  // the result is the write's issue cycle less the cycle of the rise, with the verify
+  // mPackets the partner saw.
+  struct Outcome {
+    uint64_t link_cycles = 0;  // from the end of the fault to irq
+    int64_t offset = 0;
+    uint64_t verifies = 0;
+  };
+  auto restart = [&](bool with_write, int64_t offset, uint64_t link_cycles) {
+    Outcome outcome;
+    side.partner.tx.set_link_fault(LinkFault::Local);
+    h.model().set_link(port, false);
+    h.run_ns(800);
+    if (h.read(status_address) & KT_PORT_STATUS_LINK_UP) h.error("LINK_UP set during a local fault");
+    h.write(KT_WINDOW_HOST + KT_HOST_IRQ_PORT_STATUS, 0xFFFFFFFFu);
+    next_core_cycle(h);
+    if (h.top()->irq) h.error("irq still high after its events were cleared");
+    uint64_t verifies = side.partner.rx.counters().verify;
+
+    side.partner.tx.set_link_fault(LinkFault::None);
+    uint64_t cleared = h.core_cycles();
+    int64_t post_cycle = static_cast<int64_t>(cleared + link_cycles) + offset - 1;
+    uint64_t irq_cycle = 0;
+    bool posted = false;
+    uint32_t next_limit = limit == 3 ? 4 : 3;
+    while (irq_cycle == 0 || (with_write && !posted)) {
+      if (with_write && !posted && static_cast<int64_t>(h.core_cycles()) >= post_cycle) {
+        h.axil().post(true, limit_address, next_limit);
+        posted = true;
+      }
+      next_core_cycle(h);
+      if (irq_cycle == 0 && h.top()->irq) irq_cycle = h.core_cycles();
+      if (h.core_cycles() > cleared + 40000) {
+        h.error("the link event never reached irq");
+        return outcome;
+      }
+    }
+    outcome.link_cycles = irq_cycle - cleared;
+    if (with_write) {
+      AxilMaster::Access access = finish_access(h, "VERIFY_LIMIT write");
+      limit = next_limit;
+      outcome.offset = static_cast<int64_t>(access.issue_cycle) - static_cast<int64_t>(irq_cycle);
+    }
+
+    // Whatever state the write met, verification starts again and succeeds at the first
+    // attempt
+    auto verdict = [&] {
+      return field(h.read(status_address), KT_PORT_STATUS_VERIFY_STATUS_MASK,
+                   KT_PORT_STATUS_VERIFY_STATUS_SHIFT);
+    };
+    if (!h.run_until([&] { return verdict() == KT_PORT_VERIFY_STATUS_SUCCEEDED; }, 30000)) {
+      h.error("verification did not succeed after the restart");
+    }
+    uint32_t value = h.read(status_address);
+    expect_value(h, "VERIFY_STATE after the restart",
+                 field(value, KT_PORT_STATUS_VERIFY_STATE_MASK, KT_PORT_STATUS_VERIFY_STATE_SHIFT),
+                 KT_PORT_VERIFY_STATE_VERIFIED);
+    expect_value(h, "PREEMPT_ACTIVE after the restart", value & KT_PORT_STATUS_PREEMPT_ACTIVE,
+                 KT_PORT_STATUS_PREEMPT_ACTIVE);
+    expect_value(h, "VERIFY_ATTEMPTS after the restart",
+                 h.read(port_reg(port, KT_PORT_VERIFY_ATTEMPTS)), 1);
+    outcome.verifies = side.partner.rx.counters().verify - verifies;
+
+    // Frames both ways through the port once it is back
+    h.model().set_link(port, true);
+    h.send(0, addressed(unicast, Harness::station(port), Harness::station(0)), false);
+    h.send(express_src, addressed(express, Harness::station(port), Harness::station(express_src)),
+           true);
+    h.send(port, addressed(unicast, Harness::station(far_port), Harness::station(port)), false);
+    if (!h.run_until([&] { return h.traffic_idle() && h.model().outstanding() == 0; }, 50000)) {
+      h.error("frames through the restarted port did not arrive");
+    }
+    return outcome;
+  };
+
+  uint64_t link_cycles = restart(false, 0, 0).link_cycles;
+  std::printf("verification sweep: irq rose %llu cycles after the fault ended\n",
+              static_cast<unsigned long long>(link_cycles));
+
+  // The link comes up a cycle or two early or late from one restart to the next, so an
+  // offset that was missed is aimed at again
+  const int64_t first = -18;
+  const int64_t last = 4;
+  std::map<int64_t, std::set<uint64_t>> verifies_at;
+  unsigned restarts = 1;
+  for (int64_t attempt = 0; attempt < 4 * (last - first + 1) && h.errors() < 20; ++attempt) {
+    int64_t offset = first;
+    while (offset <= last && verifies_at.count(offset)) ++offset;
+    if (offset > last) break;
+    Outcome outcome = restart(true, offset, link_cycles);
+    ++restarts;
+    verifies_at[outcome.offset].insert(outcome.verifies);
+  }
+
+  // The verify of an interrupted SEND_VERIFY still leaves, unless the next request comes
+  // before it has gone out. A later write can only leave it more time, so the count
+  // rises from one to two once across the window, and never falls.
+  std::string counts;
+  unsigned rises = 0;
+  uint64_t previous = 1;
+  for (int64_t offset = first; offset <= last; ++offset) {
+    auto found = verifies_at.find(offset);
+    if (found == verifies_at.end()) {
+      h.error("write offset " + std::to_string(offset) + " never reached");
+      counts += " -";
+      continue;
+    }
+    const std::set<uint64_t>& seen = found->second;
+    counts += " " + std::to_string(*seen.rbegin());
+    if (seen.size() != 1 || *seen.begin() < 1 || *seen.rbegin() > 2) {
+      h.error("offset " + std::to_string(offset) + ": verify mPackets differ from one or two");
+    }
+    if (*seen.begin() < previous) h.error("fewer verify mPackets for a later write");
+    if (*seen.rbegin() > previous) ++rises;
+    previous = *seen.rbegin();
+  }
+  std::printf("verification sweep: %u restarts, verify mPackets at offsets %lld to %lld:%s\n",
+              restarts, static_cast<long long>(first), static_cast<long long>(last),
+              counts.c_str());
+  if (rises != 1 || previous != 2) {
+    h.error("the verify count does not rise from one to two across the window");
+  }
+
+  h.drain(100000);
+  compare_counters(h, before);
+  if (h.skipped() != 0) h.error("frames lost");
+  return h.errors() == 0;
+}
+
+// HOLD set at every core cycle of a window around the final fragment of a cut pMAC frame.
+// The frames come from the CPU, so their path up to the transmit FIFO runs on the core
+// clock and each write meets the controller at the same point in every step. An express
+// frame cuts the pMAC frame with less than two minimum fragments left, so its continuation
+// is its final fragment, and a second pMAC frame waits behind it.
+bool test_hold_final_sweep(Harness& h) {
+  if (!bring_up(h, true)) return false;
+  prime(h);
+  const unsigned dest = 1;
+  PortSide& out = h.side(dest);
+  CounterSnapshot before = snapshot(h);
+  uint64_t hold_before = regs::mm_counts(h, dest).hold;
+  uint32_t mm_ctl = KT_WINDOW_SCHED + KT_SCHED_MM_CTL(dest);
+  CpuControl pmac;
+  pmac.dest = static_cast<PortMask>(1u << dest);
+  pmac.tclass = 0;
+  CpuControl express = pmac;
+  express.tclass = EXPRESS_CLASS;
+  const uint64_t settle_ps = 400 * 1000;
+
+  struct Step {
+    bool started = false;
+    unsigned cut_at = 0;         // data octets of the SMD-S mPacket
+    unsigned mpackets = 0;       // of the cut frame
+    bool ends_fcs = false;       // its last mPacket
+    int64_t final_from = 0;      // its continuation at the pins, core cycles after injection
+    int64_t final_to = 0;
+  };
+  unsigned hold_rises = 0;
+
+  auto offer = [&](size_t stored, int64_t hold_at) {
+    Step step;
+    size_t records_from = out.pins.mpackets().size();
+    next_core_cycle(h);
+    uint64_t start_cycle = h.core_cycles();
+    uint64_t start_ps = h.now_ps();
+    h.inject(pmac, ethernet(Harness::station(dest), CPU_STATION, ETHERTYPE_TEST, stored));
+    h.inject(express, ethernet(Harness::station(dest), CPU_STATION, ETHERTYPE_TEST, 60));
+    h.inject(pmac, ethernet(Harness::station(dest), CPU_STATION, ETHERTYPE_TEST, 200));
+    uint64_t held_ps = 0;
+    uint64_t release_ps = 0;
+    if (hold_at >= 0) {
+      run_to_cycle(h, start_cycle + static_cast<uint64_t>(hold_at) - 1);
+      h.axil().post(true, mm_ctl, KT_SCHED_MM_CTL_HOLD);
+      finish_access(h, "HOLD write");
+      held_ps = h.now_ps();
+      ++hold_rises;
+      h.run_ns(1200);
+      release_ps = h.now_ps();
+      h.write(mm_ctl, 0);
+    }
+    if (!h.run_until([&] { return h.model().outstanding(dest) == 0 && !out.pins.in_mpacket(); },
+                     30000)) {
+      h.error("frames from the CPU did not leave port " + std::to_string(dest));
+    }
+
+    // The first SMD-S after the injection is the cut frame, and its SMD-C mPackets follow
+    // up to the one that ends with the FCS
+    const auto& records = out.pins.mpackets();
+    bool open = false;
+    bool held_start = false;
+    for (size_t index = records_from; index < records.size(); ++index) {
+      const MpacketRecord& record = records[index];
+      if (record.smd != SmdKind::S && record.smd != SmdKind::C) continue;
+      uint64_t record_ps = out.out_word_ps.at(record.start_word);
+      if (hold_at >= 0 && record_ps > held_ps + settle_ps && record_ps < release_ps) {
+        held_start = true;
+      }
+      if (!step.started && record.smd == SmdKind::S) {
+        step.started = true;
+        step.cut_at = record.data_octets;
+        step.mpackets = 1;
+        step.ends_fcs = record.ends_fcs;
+        open = !record.ends_fcs;
+      } else if (open && record.smd == SmdKind::C) {
+        ++step.mpackets;
+        step.ends_fcs = record.ends_fcs;
+        open = !record.ends_fcs;
+        if (step.mpackets == 2) {
+          step.final_from = static_cast<int64_t>((record_ps - start_ps) / CORE_PERIOD_PS);
+          step.final_to = static_cast<int64_t>(
+              (out.out_word_ps.at(record.end_word) - start_ps) / CORE_PERIOD_PS);
+        }
+      }
+    }
+    if (!step.started) h.error("the pMAC frame of a HOLD step never started");
+    if (held_start) h.error("a pMAC mPacket started on port 1 while HOLD was set");
+    if (!step.ends_fcs) h.error("the cut frame did not end with its FCS");
+    return step;
+  };
+
+  // The cut point moves with the frame length, because a longer frame reaches the
+  // controller later, so the length is found by trying
+  size_t stored = 240;
+  Step probe;
+  for (unsigned attempt = 0; attempt < 4; ++attempt) {
+    probe = offer(stored, -1);
+    std::printf("hold sweep: %zu-octet frame cut after %u octets, %u mPackets\n", stored,
+                probe.cut_at, probe.mpackets);
+    if (probe.mpackets == 2 && stored - probe.cut_at >= 60 && stored - probe.cut_at < 120) break;
+    stored = probe.mpackets >= 2 ? probe.cut_at + 90 : stored + 64;
+  }
+  if (probe.mpackets != 2 || stored - probe.cut_at >= 120) {
+    h.error("no frame length gives a cut with a final fragment");
+    return false;
+  }
+
+  // The controller runs ahead of the pins by the transmit FIFO and its pipeline, about 30
+  // core cycles, and the write takes a few more to reach HOLD's register
+  int64_t first = std::max<int64_t>(probe.final_from - 48, 1);
+  int64_t last = probe.final_to + 4;
+  std::printf("hold sweep: final fragment at the pins %lld to %lld cycles after injection, "
+              "HOLD issued at %lld to %lld\n",
+              static_cast<long long>(probe.final_from), static_cast<long long>(probe.final_to),
+              static_cast<long long>(first), static_cast<long long>(last));
+  unsigned whole = 0;
+  unsigned cut_once = 0;
+  unsigned cut_more = 0;
+  for (int64_t hold_at = first; hold_at <= last && h.errors() < 20; ++hold_at) {
+    Step step = offer(stored, hold_at);
+    whole += step.mpackets == 1;
+    cut_once += step.mpackets == 2;
+    cut_more += step.mpackets > 2;
+
+    // A frame cut within its last 120 octets has no legal boundary left, so HOLD can only
+    // let its final fragment finish
+    if (step.mpackets > 2 && stored - step.cut_at < 120) {
+      h.error("HOLD issued at cycle " + std::to_string(hold_at) + " cut a final fragment");
+    }
+  }
+  uint64_t hold_counted = regs::mm_counts(h, dest).hold - hold_before;
+  std::printf("hold sweep: %u HOLD rises, %u frames cut once, %u sent whole, %u cut more "
+              "than once, MM_HOLD counted %llu\n",
+              hold_rises, cut_once, whole, cut_more, static_cast<unsigned long long>(hold_counted));
+  if (hold_counted != hold_rises) h.error("MM_HOLD does not count every rise of HOLD");
+
+  h.drain(100000);
+  compare_counters(h, before, ~0u, 1u << 20);
+  if (h.skipped() != 0) h.error("frames lost");
+  return h.errors() == 0;
+}
+
 // PORT WINDOW
 
 bool test_port_registers(Harness& h) {
@@ -2703,6 +3029,8 @@ const std::vector<TestCase>& test_cases() {
       {"verification", test_verification},
       {"port_registers", test_port_registers},
       {"host_registers", test_host_registers},
+      {"verify_restart_sweep", test_verify_restart_sweep},
+      {"hold_final_sweep", test_hold_final_sweep},
       {"line_rate_full", [](Harness& h) { return test_line_rate(h, false); }},
       {"line_rate_preempt_full", [](Harness& h) { return test_line_rate(h, true); }},
   };

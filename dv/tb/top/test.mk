@@ -16,7 +16,8 @@ TOP_PYTHON ?= /usr/bin/python3
 TOP_TESTS := registers line_rate line_rate_preempt reassembly latency preempt_edges \
 	admission link_fault bad_repeater resets forwarding mode_changes smoke \
 	reset_bursts core_reset_bursts rx_clock_loss rx_clock_core_reset short_gaps cpu_stream \
-	thresholds traps corners verification port_registers host_registers
+	thresholds traps corners verification port_registers host_registers verify_restart_sweep \
+	hold_final_sweep
 
 # Tests that fail on the current design, listed in the README's known issues. They still
 # run, and their failure is reported without failing the target.
@@ -56,7 +57,7 @@ $(TOP_BUILD)/$(1)/run/$(4).ok: $(TOP_BUILD)/$(1)/kt_tb
 		--out $(TOP_BUILD)/$(1)/run/$(4) $(3) > $(TOP_BUILD)/$(1)/run/$(4).log 2>&1 && \
 		dv/scripts/check_pcap.sh $(TOP_BUILD)/$(1)/run/$(4) >> $(TOP_BUILD)/$(1)/run/$(4).log 2>&1; \
 	then \
-		grep -E '^(line rate|express latency|reassembly|preemption corners|admission|link fault|bad repeater|smoke|cpu port|reset bursts|core reset bursts|receive clock loss|receive clock and core reset|short gaps|cpu stream|thresholds|traps|verification|port registers|host registers)' \
+		grep -E '^(line rate|express latency|reassembly|preemption corners|hold sweep|admission|link fault|bad repeater|smoke|cpu port|reset bursts|core reset bursts|receive clock loss|receive clock and core reset|short gaps|cpu stream|thresholds|traps|verification|port registers|host registers)' \
 			$(TOP_BUILD)/$(1)/run/$(4).log || true; \
 		echo "PASS: top_$(1)_$(4)"; touch $$@; \
 	else \
