@@ -1,0 +1,751 @@
+Layout
+======
+
+The switch is laid out unit by unit for the ASAP7 PDK by ``make pnr`` (outside CI). The
+whole design has about 774,000 cells, far more than the 40,000 cells that one layout of
+the stock flow takes in reasonable time, so every unit is placed and routed on its own.
+A per-port unit (``kt_rx_mm``, ``kt_tx_mm``, ``kt_port_ctl``) is laid out once, with both
+its clocks, and stands for all six of its instances. The database and the buffer manager
+are too large even alone, and are laid out block by block.
+
+Each layout runs four steps, each of which is also a make target of its own:
+
+* ``pnr-synth-<layout>``: synthesis of the unit inside a wrapper with flat ports, from the
+  RTL of one commit (``PNR_COMMIT``, the last commit by default). The wrapper is written
+  at build time by ``syn/layout/flat_ports.py`` from the unit's interfaces and modports,
+  so that a change of an interface reaches the layout without an edit.
+* ``pnr-route-<layout>``: floorplan, placement, clock tree, routing and the final report
+  of the stock flow, with ``syn/layout/<layout>/config.mk`` and
+  ``syn/layout/<layout>.sdc``.
+* ``pnr-check-<layout>``: the figures of the routed design with the parasitics of the
+  router, read by ``syn/layout/check_layout.py``, which fails on any miss.
+* ``pnr-eq-<layout>``: the equivalence checker proves the routed netlist equal to the RTL.
+
+``make pnr-<layout>`` prints ``RESULT PASS`` or ``RESULT FAIL`` for the layout, and
+``make pnr`` runs them all. The tool commands and versions are in ``tools/README.rst``.
+Every output goes to ``$(BUILD)/pnr/<layout>/``. We ran each layout with 3 threads and at
+most two layouts at a time.
+
+Checks
+------
+
+A layout passes when all of these hold:
+
+* Every net is routed and the router reports no DRC violation.
+* No setup slack is negative at the slow corner (SS, 0.63 V, 100 C) and no hold slack at
+  the fast corner (FF, 0.77 V, 25 C), and neither is negative at the other corner, on
+  every clock of the layout.
+* The Gray pointer bound below is met at both corners.
+* The equivalence checker ends with exit 0. Any other exit, including no answer within
+  its hour, is a failure.
+
+The slack is taken after routing from the router's extracted parasitics, with propagated
+clocks. The equivalence check compares the routed netlist with a reference written from
+the same sources, with the synthesis stages as hints. Registers may be merged or moved,
+as the check's replace mode allows. Macros are compared at their pins. The classifier and
+the writer, allocator and enqueue engine of the buffer manager are proved from their
+reset, held low for two cycles, because without it the checker finds no relation
+between the registers of the two netlists. On the two-clock
+layouts the check of pulses on clocks, resets and crossings is off, because the checker
+cannot follow the crossings. These are covered by the constraints and the FIFO proofs.
+
+Constraints
+-----------
+
+Each layout has its own constraints, derived from the budgets of ``syn/kt_switch.sdc``
+(see ``doc/synthesis.rst``). The clocks, uncertainties, drive and load are those of the
+top. Times are in ps.
+
+.. list-table:: Port delays of a layout
+   :header-rows: 1
+
+   * - Ports
+     - Clock
+     - Input max / min
+     - Output max / min
+   * - Ports of the switch (XGMII, AXI4-Lite, both AXI4-Stream ports, ``irq``)
+     - as at the top
+     - as at the top
+     - as at the top
+   * - ``core_rst_n``, and the reset of a block inside a unit
+     - ``core_clk``
+     - 830 / 40
+     -
+   * - Ports that meet another unit or block
+     - ``core_clk``
+     - 1,389 / 40
+     - 1,389 / -40
+
+A port that meets another unit on the core clock gets half the period outside the
+layout, 1,389 ps, for its partner's logic and the wire between them. The two halves add
+up to one period, so a register-to-register path across two layouts that both meet their
+budgets meets the core clock. A path that runs straight through a layout from input to
+output has no time left under this split, and fails. Such a path then needs a register
+on one side. The minimum delays are those of the top's host ports.
+
+The resets are timed in every layout. ``config.mk`` sets ``KT_TIME_RESETS`` to 1 for
+the whole flow, so the reset inputs carry the input delays above from floorplan on, and
+placement builds their buffer trees before the clock tree and timing repair.
+
+The two MAC Merge layouts each hold one ``kt_async_fifo``. At the top the domains are in
+asynchronous clock groups, but a clock group and a false path both beat a maximum delay,
+which would leave the skew between the bits of a Gray pointer unbounded. The layout
+constraints therefore have no clock groups. Every path between the domains is cut by a
+false path from its start registers and input ports, except the paths that start at a
+Gray pointer register (``wr_gray_q``, ``rd_gray_q``). These get a maximum delay of
+2,000 ps to the first synchronizer flop, less than the 2,778 ps core period, the faster of
+the two clocks, and no hold check.
+
+Layouts of the release
+----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Layout
+     - Unit
+     - Size
+     - Stands for
+   * - ``kt_rx_mm``
+     - ``kt_rx_mm``
+     - one port
+     - 6 instances
+   * - ``kt_tx_mm``
+     - ``kt_tx_mm``
+     - one port
+     - 6 instances
+   * - ``kt_port_ctl``
+     - ``kt_port_ctl``
+     - one port
+     - 6 instances
+   * - ``kt_classifier``
+     - ``kt_classifier``
+     - 6 ports
+     - 1 instance
+   * - ``kt_egress_sched``
+     - ``kt_egress_sched``
+     - 6 ports
+     - 1 instance
+   * - ``kt_host``
+     - ``kt_host``
+     - 6 ports, 16,384 cells
+     - 1 instance
+   * - ``kt_fdb_engine``, ``kt_fdb_learn_queue``, ``kt_fdb_host``, ``kt_fdb_regs``
+     - blocks of ``kt_fdb``
+     - 6 ports
+     - 1 instance each
+   * - ``kt_bm_writer``
+     - block of ``kt_bm``
+     - 4,096 cells
+     - 13 instances
+   * - ``kt_bm_alloc``, ``kt_bm_cell_ram``, ``kt_bm_admit``, ``kt_bm_enqueue``,
+       ``kt_bm_egress``
+     - blocks of ``kt_bm``
+     - 6 ports, 4,096 cells
+     - 1 instance each
+   * - ``kt_bm_regs``
+     - block of ``kt_bm``
+     - 4 ports, 4,096 cells
+     - 1 instance
+
+The database has no size parameter. Its lookup pipeline (``kt_fdb_pipe``) holds the four
+age arrays of 4,096 flops each and has 78,256 cells after synthesis, so it is not laid
+out. The buffer manager has 303,863 cells even at 4,096 cells of buffer, and its blocks
+are laid out at that size. Its register block is laid out at 4 ports, because its
+counters at 6 ports take 47,378 cells. The blocks of the buffer manager at 16,384 cells
+and the top level that joins the units are not laid out.
+
+Results
+-------
+
+Each layout was run by its own make target, ``make BUILD=build/pnr pnr-<layout>``, on
+the commit named in its table. A layout that misses is listed with the path that misses.
+The fixes belong in the RTL, and no clock or budget was relaxed for them.
+
+.. list-table:: Summary
+   :header-rows: 1
+
+   * - Layout
+     - Commit
+     - Routing and timing
+     - Equivalence
+   * - ``kt_rx_mm``
+     - 94ddc99
+     - met
+     - proved
+   * - ``kt_tx_mm``
+     - 94ddc99
+     - met
+     - proved
+   * - ``kt_port_ctl``
+     - 444a950
+     - met
+     - proved
+   * - ``kt_classifier``
+     - 9338088
+     - met
+     - not decided, stopped after 2,340 s
+   * - ``kt_egress_sched``
+     - 0f41715
+     - met
+     - proved
+   * - ``kt_host``
+     - 0f41715
+     - met
+     - proved
+   * - ``kt_fdb_engine``
+     - 9338088
+     - misses
+     - proved
+   * - ``kt_fdb_learn_queue``
+     - 64c8f66
+     - met
+     - proved
+   * - ``kt_fdb_host``
+     - 6402943
+     - misses
+     - proved
+   * - ``kt_fdb_regs``
+     - 47ed890
+     - misses
+     - proved
+   * - ``kt_bm_writer``
+     - 3c6ae10
+     - misses
+     - not decided, stopped after 2,040 s
+   * - ``kt_bm_alloc``
+     - 0a3b0f0
+     - misses: after two attempts 831 router DRC violations, setup -388 ps after global routing
+     - not decided, stopped after 900 s
+   * - ``kt_bm_cell_ram``
+     - 666c030
+     - misses: after two attempts setup -159 ps after global routing, routing not finished
+     - not run
+   * - ``kt_bm_admit``
+     - 144ec17
+     - misses
+     - proved
+   * - ``kt_bm_enqueue``
+     - 1de8a57
+     - met
+     - not decided, stopped after 900 s
+   * - ``kt_bm_egress``
+     - 5c9b961
+     - misses: after two attempts 3,167 router DRC violations (first), setup and hold met after global routing (first)
+     - not run
+   * - ``kt_bm_regs``
+     - 0a3b0f0
+     - met
+     - proved
+
+Most layouts that miss setup do so on a path that runs straight from an input to an
+output of the block. Under the equal split of an internal port such a path has no time
+(see Constraints), so it needs a register in the RTL. The cell RAM and the allocator
+miss on outputs that leave the block without a register. Their routing did not end
+cleanly, so their figures are the router's estimate after global routing. The worst
+paths are:
+
+.. list-table:: Paths that miss
+   :header-rows: 1
+
+   * - Layout
+     - Start point
+     - End point
+     - Slack, slow / fast corner (ps)
+     - Proposed fix
+   * - ``kt_bm_writer``
+     - ``list_cell[7]``
+     - ``head_prev[7]``
+     - -129 / -77
+     - Register ``head_prev``, or take ``list_cell`` a cycle earlier from the allocator.
+   * - ``kt_bm_admit``
+     - ``desc_free_count[2]``
+     - ``adm_mask[1]``
+     - -249 / -136
+     - Compare the reserved need with a registered copy of the free descriptor count.
+   * - ``kt_bm_alloc``
+     - allocator state
+     - ``free_grant[2]``
+     - -388 / not timed
+     - Register ``free_grant``.
+   * - ``kt_bm_cell_ram``
+     - read clock of a data macro
+     - ``rd_data[177]``
+     - -159 / not timed
+     - Register ``rd_data`` in the block, one more cycle of read latency for the reader.
+   * - ``kt_fdb_engine``
+     - ``view_op[132]``, ``view_cam_match[12]``
+     - ``decided_entry[13]``, ``cam_write[75]``
+     - -620 / -326
+     - Register the decision outputs, or the pipeline's view at the engine's inputs.
+   * - ``kt_fdb_host``
+     - ``cmd_code[1]``
+     - ``finished``
+     - -202 / -115
+     - Register ``finished``.
+   * - ``kt_fdb_regs``
+     - ``regs_addr[12]``
+     - ``cmd_start``
+     - -185 / -108
+     - Register ``cmd_start``.
+
+The egress block of the buffer manager meets setup and hold after global routing, but
+the router left 3,167 DRC violations among its 8,283 pins and 50 macros at 40 %
+utilization, and did not converge at 25 % either. A floorplan that places the macros by
+hand and keeps the pins off the power straps is the next step. The database's lookup
+pipeline, the buffer manager at 16,384 cells and the top level are not laid out, so the
+release has no layout of the whole switch.
+
+.. list-table:: Receive MAC Merge, one port (``make pnr-kt_rx_mm``, commit 94ddc99)
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells
+     - 13,102
+   * - Macros
+     - 0
+   * - Area (um2)
+     - 1,837
+   * - Utilization (%)
+     - 41.9
+   * - Worst setup slack, ``core_clk``, slow corner (ps)
+     - 326
+   * - Worst hold slack, ``core_clk``, slow corner (ps)
+     - 53
+   * - Worst setup slack, ``core_clk``, fast corner (ps)
+     - 429
+   * - Worst hold slack, ``core_clk``, fast corner (ps)
+     - 18
+   * - Worst setup slack, ``xgmii_rx_clk``, slow corner (ps)
+     - 3,584
+   * - Worst hold slack, ``xgmii_rx_clk``, slow corner (ps)
+     - 54
+   * - Worst setup slack, ``xgmii_rx_clk``, fast corner (ps)
+     - 3,993
+   * - Worst hold slack, ``xgmii_rx_clk``, fast corner (ps)
+     - 19
+   * - Gray pointer bound slack, slow / fast corner (ps)
+     - 1,844 / 1,928
+   * - Router DRC violations
+     - 0
+   * - Unrouted nets
+     - 0
+   * - Equivalence of the routed netlist
+     - proved (exit 0)
+   * - Run time of placement and routing (min)
+     - 4
+
+.. list-table:: Transmit MAC Merge, one port (``make pnr-kt_tx_mm``, commit 94ddc99)
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells
+     - 34,362
+   * - Macros
+     - 0
+   * - Area (um2)
+     - 4,546
+   * - Utilization (%)
+     - 47.5
+   * - Worst setup slack, ``core_clk``, slow corner (ps)
+     - 275
+   * - Worst hold slack, ``core_clk``, slow corner (ps)
+     - 53
+   * - Worst setup slack, ``core_clk``, fast corner (ps)
+     - 401
+   * - Worst hold slack, ``core_clk``, fast corner (ps)
+     - 18
+   * - Worst setup slack, ``xgmii_tx_clk``, slow corner (ps)
+     - 2,913
+   * - Worst hold slack, ``xgmii_tx_clk``, slow corner (ps)
+     - 51
+   * - Worst setup slack, ``xgmii_tx_clk``, fast corner (ps)
+     - 3,665
+   * - Worst hold slack, ``xgmii_tx_clk``, fast corner (ps)
+     - 18
+   * - Gray pointer bound slack, slow / fast corner (ps)
+     - 1,832 / 1,924
+   * - Router DRC violations
+     - 0
+   * - Unrouted nets
+     - 0
+   * - Equivalence of the routed netlist
+     - proved (exit 0)
+   * - Run time of placement and routing (min)
+     - 5
+
+.. list-table:: Port control, one port (``make pnr-kt_port_ctl``, commit 444a950)
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells
+     - 8,812
+   * - Macros
+     - 0
+   * - Area (um2)
+     - 1,128
+   * - Utilization (%)
+     - 42.3
+   * - Worst setup slack, ``core_clk``, slow corner (ps)
+     - 758
+   * - Worst hold slack, ``core_clk``, slow corner (ps)
+     - 44
+   * - Worst setup slack, ``core_clk``, fast corner (ps)
+     - 1,154
+   * - Worst hold slack, ``core_clk``, fast corner (ps)
+     - 21
+   * - Router DRC violations
+     - 0
+   * - Unrouted nets
+     - 0
+   * - Equivalence of the routed netlist
+     - proved (exit 0)
+   * - Run time of placement and routing (min)
+     - 2
+
+.. list-table:: Classifier (``make pnr-kt_classifier``, commit 9338088)
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells
+     - 42,985
+   * - Macros
+     - 0
+   * - Area (um2)
+     - 5,765
+   * - Utilization (%)
+     - 47.5
+   * - Worst setup slack, ``core_clk``, slow corner (ps)
+     - 503
+   * - Worst hold slack, ``core_clk``, slow corner (ps)
+     - 52
+   * - Worst setup slack, ``core_clk``, fast corner (ps)
+     - 950
+   * - Worst hold slack, ``core_clk``, fast corner (ps)
+     - 17
+   * - Router DRC violations
+     - 0
+   * - Unrouted nets
+     - 0
+   * - Equivalence of the routed netlist
+     - not decided, stopped at the deadline
+   * - Run time of placement and routing (min)
+     - 8
+
+.. list-table:: Egress scheduler (``make pnr-kt_egress_sched``, commit 0f41715)
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells
+     - 5,758
+   * - Macros
+     - 0
+   * - Area (um2)
+     - 658
+   * - Utilization (%)
+     - 45.2
+   * - Worst setup slack, ``core_clk``, slow corner (ps)
+     - 177
+   * - Worst hold slack, ``core_clk``, slow corner (ps)
+     - 34
+   * - Worst setup slack, ``core_clk``, fast corner (ps)
+     - 816
+   * - Worst hold slack, ``core_clk``, fast corner (ps)
+     - 19
+   * - Router DRC violations
+     - 0
+   * - Unrouted nets
+     - 0
+   * - Equivalence of the routed netlist
+     - proved (exit 0)
+   * - Run time of placement and routing (min)
+     - 3
+
+.. list-table:: Host interface (``make pnr-kt_host``, commit 0f41715)
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells
+     - 20,173
+   * - Macros
+     - 0
+   * - Area (um2)
+     - 2,611
+   * - Utilization (%)
+     - 48.0
+   * - Worst setup slack, ``core_clk``, slow corner (ps)
+     - 282
+   * - Worst hold slack, ``core_clk``, slow corner (ps)
+     - 36
+   * - Worst setup slack, ``core_clk``, fast corner (ps)
+     - 410
+   * - Worst hold slack, ``core_clk``, fast corner (ps)
+     - 16
+   * - Router DRC violations
+     - 0
+   * - Unrouted nets
+     - 0
+   * - Equivalence of the routed netlist
+     - proved (exit 0)
+   * - Run time of placement and routing (min)
+     - 5
+
+.. list-table:: Database engine (``make pnr-kt_fdb_engine``, commit 9338088)
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells
+     - 13,654
+   * - Macros
+     - 0
+   * - Area (um2)
+     - 1,624
+   * - Utilization (%)
+     - 40.6
+   * - Worst setup slack, ``core_clk``, slow corner (ps)
+     - -620
+   * - Worst hold slack, ``core_clk``, slow corner (ps)
+     - 24
+   * - Worst setup slack, ``core_clk``, fast corner (ps)
+     - -326
+   * - Worst hold slack, ``core_clk``, fast corner (ps)
+     - 13
+   * - Router DRC violations
+     - 0
+   * - Unrouted nets
+     - 0
+   * - Equivalence of the routed netlist
+     - proved (exit 0)
+   * - Run time of placement and routing (min)
+     - 4
+
+.. list-table:: Database learn queue (``make pnr-kt_fdb_learn_queue``, commit 64c8f66)
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells
+     - 2,197
+   * - Macros
+     - 0
+   * - Area (um2)
+     - 305
+   * - Utilization (%)
+     - 44.2
+   * - Worst setup slack, ``core_clk``, slow corner (ps)
+     - 780
+   * - Worst hold slack, ``core_clk``, slow corner (ps)
+     - 24
+   * - Worst setup slack, ``core_clk``, fast corner (ps)
+     - 1,062
+   * - Worst hold slack, ``core_clk``, fast corner (ps)
+     - 18
+   * - Router DRC violations
+     - 0
+   * - Unrouted nets
+     - 0
+   * - Equivalence of the routed netlist
+     - proved (exit 0)
+   * - Run time of placement and routing (min)
+     - 3
+
+.. list-table:: Database host commands (``make pnr-kt_fdb_host``, commit 6402943)
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells
+     - 1,588
+   * - Macros
+     - 0
+   * - Area (um2)
+     - 175
+   * - Utilization (%)
+     - 58.4
+   * - Worst setup slack, ``core_clk``, slow corner (ps)
+     - -202
+   * - Worst hold slack, ``core_clk``, slow corner (ps)
+     - 19
+   * - Worst setup slack, ``core_clk``, fast corner (ps)
+     - -115
+   * - Worst hold slack, ``core_clk``, fast corner (ps)
+     - 18
+   * - Router DRC violations
+     - 0
+   * - Unrouted nets
+     - 0
+   * - Equivalence of the routed netlist
+     - proved (exit 0)
+   * - Run time of placement and routing (min)
+     - 3
+
+.. list-table:: Database registers (``make pnr-kt_fdb_regs``, commit 47ed890)
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells
+     - 2,518
+   * - Macros
+     - 0
+   * - Area (um2)
+     - 299
+   * - Utilization (%)
+     - 46.1
+   * - Worst setup slack, ``core_clk``, slow corner (ps)
+     - -185
+   * - Worst hold slack, ``core_clk``, slow corner (ps)
+     - 21
+   * - Worst setup slack, ``core_clk``, fast corner (ps)
+     - -108
+   * - Worst hold slack, ``core_clk``, fast corner (ps)
+     - 18
+   * - Router DRC violations
+     - 0
+   * - Unrouted nets
+     - 0
+   * - Equivalence of the routed netlist
+     - proved (exit 0)
+   * - Run time of placement and routing (min)
+     - 2
+
+.. list-table:: Buffer manager cell writer, one context (``make pnr-kt_bm_writer``, commit 3c6ae10)
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells
+     - 15,792
+   * - Macros
+     - 0
+   * - Area (um2)
+     - 2,151
+   * - Utilization (%)
+     - 43.3
+   * - Worst setup slack, ``core_clk``, slow corner (ps)
+     - -129
+   * - Worst hold slack, ``core_clk``, slow corner (ps)
+     - 40
+   * - Worst setup slack, ``core_clk``, fast corner (ps)
+     - -77
+   * - Worst hold slack, ``core_clk``, fast corner (ps)
+     - 20
+   * - Router DRC violations
+     - 0
+   * - Unrouted nets
+     - 0
+   * - Equivalence of the routed netlist
+     - not decided, stopped at the deadline
+   * - Run time of placement and routing (min)
+     - 4
+
+.. list-table:: Buffer manager admission (``make pnr-kt_bm_admit``, commit 144ec17)
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells
+     - 9,749
+   * - Macros
+     - 0
+   * - Area (um2)
+     - 1,196
+   * - Utilization (%)
+     - 48.3
+   * - Worst setup slack, ``core_clk``, slow corner (ps)
+     - -249
+   * - Worst hold slack, ``core_clk``, slow corner (ps)
+     - 35
+   * - Worst setup slack, ``core_clk``, fast corner (ps)
+     - -136
+   * - Worst hold slack, ``core_clk``, fast corner (ps)
+     - 16
+   * - Router DRC violations
+     - 0
+   * - Unrouted nets
+     - 0
+   * - Equivalence of the routed netlist
+     - proved (exit 0)
+   * - Run time of placement and routing (min)
+     - 4
+
+.. list-table:: Buffer manager enqueue engine (``make pnr-kt_bm_enqueue``, commit 1de8a57)
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells
+     - 26,830
+   * - Macros
+     - 0
+   * - Area (um2)
+     - 3,566
+   * - Utilization (%)
+     - 46.3
+   * - Worst setup slack, ``core_clk``, slow corner (ps)
+     - 770
+   * - Worst hold slack, ``core_clk``, slow corner (ps)
+     - 60
+   * - Worst setup slack, ``core_clk``, fast corner (ps)
+     - 1,091
+   * - Worst hold slack, ``core_clk``, fast corner (ps)
+     - 22
+   * - Router DRC violations
+     - 0
+   * - Unrouted nets
+     - 0
+   * - Equivalence of the routed netlist
+     - not decided, stopped at the deadline
+   * - Run time of placement and routing (min)
+     - 6
+
+.. list-table:: Buffer manager registers, 4 ports (``make pnr-kt_bm_regs``, commit 0a3b0f0)
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells
+     - 36,410
+   * - Macros
+     - 0
+   * - Area (um2)
+     - 4,514
+   * - Utilization (%)
+     - 42.8
+   * - Worst setup slack, ``core_clk``, slow corner (ps)
+     - 686
+   * - Worst hold slack, ``core_clk``, slow corner (ps)
+     - 67
+   * - Worst setup slack, ``core_clk``, fast corner (ps)
+     - 1,067
+   * - Worst hold slack, ``core_clk``, fast corner (ps)
+     - 25
+   * - Router DRC violations
+     - 0
+   * - Unrouted nets
+     - 0
+   * - Equivalence of the routed netlist
+     - proved (exit 0)
+   * - Run time of placement and routing (min)
+     - 3
+
+What the figures leave out
+--------------------------
+
+* Each layout is timed against its port budgets alone. Paths between units are covered
+  only as far as each side meets its half of the period, and the wire between two units
+  is not measured.
+* The macro Liberty files exist for the typical corner only, so the macros have typical
+  timing at both corners.
+* The FIFO's read data comes from registers of the write domain. It is cut with the other
+  crossings, and only the pointer is bounded. The data are stable well before the pointer
+  that releases them is seen, but that margin is not checked.
+* The router's DRC is the only rule check. The GDS is not merged, and no sign-off DRC or
+  LVS is run.
