@@ -31,9 +31,9 @@ COV_COVER_TOP := $(COV_COVER_RX_MM) $(COV_COVER_TX_MM) $(COV_COVER_BM) \
 
 .PHONY: coverage coverage-report coverage-annotate $(addprefix coverage-,$(COV_SUITES))
 
-# Cover points that no test reaches yet, listed in the README's known issues. The figures
-# and every other point must still pass, and a listed point that is hit fails the report.
-COV_KNOWN_MISS := verify_idle_to_init verify_send_to_init tx_hold_in_final_fragment
+# Cover points that no test reaches yet, each listed in the README's known issues. The
+# figures and every other point must still pass, and a listed point that is hit fails.
+COV_KNOWN_MISS :=
 
 COV_REPORT = python3 $(COV_DIR)/kt_cov_report.py --build $(COV_BUILD) \
 	--exclude $(COV_DIR)/exclusions.txt --target $(COV_TARGET) --out $(COV_BUILD)/report.rst \
