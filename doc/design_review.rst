@@ -22,7 +22,8 @@ on the current design is kept in the known-issues list in the README.
      - high
      - An append to an empty or one-deep queue loads the head cache or a next-of-head
        register directly and is forwarded to a dequeue of the tail in flight.
-     - ``test-bm`` same_cycle; checker ``kt_bm_eg_queues_chk``
+     - ``test-bm`` same_cycle; ``formal-eg_queues-one``, ``formal-eg_queues-two``; checker
+       ``kt_bm_eg_queues_chk``
    * - DR-2
      - A frame ends before its header is complete, gets no decision, and every later frame
        of its context takes its predecessor's decision.
@@ -30,7 +31,8 @@ on the current design is kept in the known-issues list in the README.
      - Exactly one decision per frame start, including a drop decision for a short frame.
        The buffer manager consumes one per start, refused frames included. A per-context
        sequence tag on both, checked by an assertion.
-     - ``test-bm`` short_and_refused; sequence assertion in ``kt_bm_chk``
+     - ``test-bm`` short_and_refused; ``formal-classifier-bmc``, ``formal-classifier-cpu_burst``;
+       sequence assertion in ``kt_bm_chk``, decision checks in ``kt_classifier_chk``
    * - DR-3
      - A bit flip gives a frame from port 0 the SA of a station on port 2. The FCS fails,
        but the SA was already learned on port 0.
@@ -44,7 +46,7 @@ on the current design is kept in the known-issues list in the README.
      - medium
      - After a marking change the queue is not served by its new stream until the old
        stream has finished every frame it took from it, a cut frame included.
-     - ``test-bm`` marking_change; ``test-top`` mode_changes
+     - ``test-bm`` marking_change; ``test-top`` mode_changes; ``formal-egress_sched-bmc``
    * - DR-5
      - The next frame is picked about 256 ns before it starts, so a 200-octet express frame
        that fits at pick time overruns its gate by about 150 octets.
@@ -57,7 +59,7 @@ on the current design is kept in the known-issues list in the README.
      - high
      - A down or disabled port drains through its own readers, which hold the descriptor
        and fan-out, so frees go through the reference counts.
-     - ``test-bm`` multicast_link_down
+     - ``test-bm`` multicast_link_down; ``formal-eg_refcount-prove``
    * - DR-7
      - Verification succeeds while pMAC frame F is on the wire with SMD-E. An express
        frame then cuts F with an MCRC, which the partner counts as an error.
@@ -72,7 +74,9 @@ on the current design is kept in the known-issues list in the README.
      - A reset of one side reaches the other first through a request and acknowledge
        pair. Both sides freeze, pointers clear and release is ordered. An assertion checks
        that a synchronized pointer moves by at most one Gray step.
-     - ``test-rx_mm`` reset_rx_frame_in_fifo; ``test-top`` resets; checker ``kt_async_fifo_chk``
+     - ``test-rx_mm`` reset_rx_frame_in_fifo, reset_bursts_rx; ``test-tx_mm`` reset_bursts_xgmii;
+       ``test-top`` resets, reset_bursts; ``formal-async_fifo-reset``; ``make model``
+       (fifo_reset); checker ``kt_async_fifo_chk``
    * - DR-9
      - Every 1,522-octet frame on six ports has a bad FCS. A chain walker frees cells too
        slowly, so cells leak or every context stalls.
