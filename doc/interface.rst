@@ -109,7 +109,10 @@ Clocks and resets
 -----------------
 
 Every reset is synchronous and active low, and must be held for at least 8 cycles of its own
-clock. The domains may be reset in any order and at any time.
+clock. The domains may be reset in any order and at any time. At power-up the core reset and
+each port's receive and transmit resets must overlap for at least 40 cycles of the slower of
+the two clocks of each clock-crossing FIFO, because the FIFO's request and acknowledge flops
+are not reset and settle through one handshake (``doc/rx_mm.rst``).
 
 .. list-table::
    :header-rows: 1

@@ -545,8 +545,8 @@ start-state seed from 1 to 16. A test that fails on the design is listed in
 KNOWN-FAIL`` without failing the target. The list is empty.
 
 ``reset_bursts`` (seeds 1 to 7) and ``core_reset_bursts`` (seeds 1 to 3) did not show the
-clock-crossing FIFO's reset handshake failure that the formal proof of the FIFO finds. That
-case needs the write side to push a word within a few far-clock edges of a second reset
+reset handshake failure that the formal proof found in the earlier clock-crossing FIFO, and
+they pass on the rebuilt one. That case needs the write side to push a word within a few far-clock edges of a second reset
 of the read side. At the ports the transmit FIFO's writer pushes only once the port is up
 again, and after a core reset the receive front end is parked because every port is
 disabled, so the tests may not reach it.
