@@ -5,7 +5,9 @@ The rows of ``dv/mutants/mutants.tsv`` are deliberate test bugs. Each is a one-l
 in the RTL (old text, new text) with the test that must catch it. ``make mutants`` applies
 each fault to a copy of the tree under ``build/mutants/`` and runs that test there, never
 in the product. A fault is caught when its test fails, the testbench's cycle watchdog
-included. A build error or a wall-clock time-out is not a catch.
+included. A build error or a wall-clock time-out is not a catch. The runner counts a catch only
+when the log shows a test that ran and failed, so an error in the make files or a file
+missing from the copy is not a catch either.
 
 We drew the 30 lines once with ``dv/mutants/draw.sh``. It shuffles each unit's candidate
 lines with ``shuf`` from a fixed seed and takes each line's fault from a fixed list of

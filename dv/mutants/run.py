@@ -5,11 +5,12 @@ import concurrent.futures
 import csv
 import os
 import pathlib
+import re
 import shutil
 import subprocess
 import sys
 
-COPIED = ["Makefile", "rtl", "dv", "tools", "include"]
+COPIED = ["Makefile", "rtl", "dv", "tools", "include", "syn"]
 
 
 def prepare(row, root):
@@ -55,6 +56,11 @@ def run(row, root, seconds):
         return row, "survived"
     if "%Error" in text and "Exiting due to" in text:
         return row, "does not build"
+    # A kill needs a test that ran and failed; a make error anywhere else proves nothing.
+    failed_tests = [line for line in text.splitlines()
+                    if re.match(r"FAIL[: ]", line) and not line.rstrip().endswith("_build")]
+    if not failed_tests:
+        return row, "no test failed"
     shutil.rmtree(work / "build", ignore_errors=True)
     return row, "killed"
 
