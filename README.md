@@ -53,7 +53,7 @@ design review with its cases in `doc/design_review.rst`.
 | Same, every frame size from 64 to 1,522 | zero loss | 0 drops over 8,784 frames, without and with preemption | `make test-top-full` (outside CI) |
 | Reassembly under injected faults | no bad frame delivered, counters equal to the model | met | `make test-top` (reassembly, corners), `make test-rx_mm` |
 | Verification against a repeater that drops preemptable mPackets | preemption never active | met | `make test-top` (bad_repeater) |
-| Line and branch coverage of the RTL | 90% per unit | 98.7% of lines and 97.8% of branches over the design, every unit at least 95.4% and 91.1% | `make coverage` |
+| Line and branch coverage of the RTL | 90% per unit | 98.7% of lines and 97.7% of branches over the design, every unit at least 95.4% and 91.1% | `make coverage` |
 | Cover points of the test plan | every point hit | 71 of 71 | `make coverage` |
 | Protocol models | no error | MAC Merge 76,263 and 62,399 states, FIFO reset handshake 418,947 states, no error | `make model` (outside CI) |
 | Core clock at the slow corner, full size, before layout | 2,778 ps | every endpoint met, worst slack 184 ps | `make synth` (outside CI) |
@@ -128,7 +128,7 @@ found by a test, a proof or a reading of the design.
   the handshake (the FIFO proof fails at step 25 with it reset). The handshake converges
   from either value of that flop in hardware, and the proof and the model start from any
   value, but a four-state simulation from X never resolves it. The gate-level smoke test
-  passed on the netlist of the smallest build before that change and has not been rerun.
+  (gls-top) passes on the netlist with the rebuilt FIFO.
 - Gate-level simulation covers only the synthesized netlist of the smallest build (2 ports,
   4,096 cells), with no timing and no bound checkers. The routed netlists and the full size
   are not simulated. The express latency test does not run at 2 ports.
