@@ -21,7 +21,8 @@ own tests first pass. The MAC Merge units, the database, the buffer manager, the
 and the classifier are tested by their own testbenches. Port control and the host are
 tested at the top level, so ``test-top`` catches their rows. A row whose line has moved is
 found again by its text. A survivor gets a new test or an equivalence proof with eqy (the
-row's ``proof`` column, run by ``make mutants`` when the fault survives), and at most two
+row's ``proof`` column, which ``make mutants`` runs before the test, since no test can
+catch a proved fault), and at most two
 may be waived, each with its reason in the ``waiver`` column.
 
 .. list-table::

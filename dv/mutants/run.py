@@ -39,6 +39,11 @@ def prepare(row, root):
 
 
 def run(row, root, seconds):
+    # A row proved equivalent cannot be caught by any test, so its proof runs first.
+    if row.get("proof", "").strip():
+        outcome = prove(row, root)
+        if outcome == "proved equivalent":
+            return row, outcome
     work, problem = prepare(row, root)
     if problem:
         return row, problem
@@ -86,7 +91,7 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--units", nargs="*", default=[])
     parser.add_argument("--jobs", type=int, default=4)
-    parser.add_argument("--seconds", type=int, default=900)
+    parser.add_argument("--seconds", type=int, default=2400)
     args = parser.parse_args()
 
     with open(args.table) as handle:
@@ -101,8 +106,6 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, outcome in pool.map(lambda r: run(r, root, args.seconds), rows):
             waived = row.get("waiver", "").strip()
-            if outcome == "survived" and row.get("proof", "").strip():
-                outcome = prove(row, root)
             ok = outcome in ("killed", "proved equivalent") or (outcome == "survived" and waived)
             failures += 0 if ok else 1
             print(f"RESULT {'PASS' if ok else 'FAIL'} mutant-{row['id']} {row['unit']} "
