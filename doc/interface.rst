@@ -104,6 +104,11 @@ word on one clock edge.
      - 1
      - core
      - Level interrupt, high while any enabled status bit is set.
+   * - ``pps``
+     - out
+     - 1
+     - core
+     - Pulse per second of the PTP clock (``doc/time.rst``).
 
 Clocks and resets
 -----------------
@@ -124,15 +129,17 @@ are not reset and settle through one handshake (``doc/rx_mm.rst``).
        port sends idle and the receive side drops its input until the buffer manager has
        initialized its free lists (``INIT_DONE`` in the buffer manager status). AXI4-Lite and
        AXI4-Stream ports accept no transfer while in reset. After reset the forwarding
-       database is empty and every port is disabled.
+       database is empty and every port is disabled. The PTP clock restarts at zero.
    * - ``xgmii_rx_rst_n[p]``
      - Clears port ``p``'s receive FIFO and front end. The core side freezes, aborts a frame in
        progress on either context (counted as an abort), and reports the port link-down until
-       the handshake releases it. Other ports are unaffected.
+       the handshake releases it. The port's receive local time loses lock, and its
+       stamps are flagged until it locks again. Other ports are unaffected.
    * - ``xgmii_tx_rst_n[p]``
      - Clears port ``p``'s transmit FIFO and front end. The transmit MAC Merge aborts the
        mPacket in progress, the port is link-down until release, and its queues drain as for a
-       link-down port. ``xgmii_txd`` carries idle during reset.
+       link-down port. ``xgmii_txd`` carries idle during reset. The port's transmit local
+       time loses lock, and a two-step stamp in flight is lost.
 
 A port that is link-down or disabled drops received frames, admits nothing to its queues
 and discards the frames already queued for it, each counted as a drop.
@@ -191,8 +198,10 @@ only the enabled octets of a read-write register.
      - Buffer manager
    * - 0xC0000
      - Egress scheduler
+   * - 0xD0000
+     - Time unit: PTP clock, local time status, two-step FIFO
 
-Windows of ports at or above ``NUM_PORTS`` and windows 0xD0000 to 0xF0000 answer SLVERR.
+Windows of ports at or above ``NUM_PORTS`` and windows 0xE0000 and 0xF0000 answer SLVERR.
 
 Registers marked *shadowed* are written to a shadow copy, read back from that copy, and
 take effect together when ``CFG_APPLY`` is written in the host window. A counter is 48
@@ -206,6 +215,7 @@ wraps in less than an hour at line rate.
 .. include:: regs/fdb.rst
 .. include:: regs/bm.rst
 .. include:: regs/sched.rst
+.. include:: regs/time.rst
 
 Requests that meet
 ------------------

@@ -6,6 +6,8 @@ rtl/common/kt_mm_if.sv
 rtl/common/kt_decision_if.sv
 rtl/common/kt_fdb_if.sv
 rtl/common/kt_sched_if.sv
+rtl/common/kt_time_if.sv
+rtl/common/kt_two_step_if.sv
 rtl/common/kt_sync.sv
 rtl/common/kt_async_fifo.sv
 rtl/common/kt_clock_gate.sv

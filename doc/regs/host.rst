@@ -10,7 +10,7 @@ written value.
 
 Address bits 1:0 are ignored. An access completes with SLVERR in these cases:
 
-* its window is a port at or above ``NUM_PORTS``, or 0xD0000 to 0xF0000,
+* its window is a port at or above ``NUM_PORTS``, or 0xE0000 or 0xF0000,
 * the unit answers with an error, which it does for an offset that no register decodes,
 * the unit has not answered within 1,024 core cycles of the request.
 
@@ -153,6 +153,8 @@ set, and follows a register change by one cycle.
      - ``CPU_TX_ERROR``: a frame from the CPU was injected with an error status
    * - 19
      - ``INIT_DONE``: the buffer manager finished its initialization
+   * - 23:20
+     - Time unit events
 
 Configuration apply
 ^^^^^^^^^^^^^^^^^^^
@@ -166,14 +168,14 @@ new settings. Shadowed registers written after ``CFG_APPLY`` wait for the next o
 Frames to the CPU
 ^^^^^^^^^^^^^^^^^
 
-Each frame on ``m_axis_cpu`` is one metadata beat followed by the stored frame, octet 0 in
-``tdata[7:0]``, without FCS. ``tkeep`` is 0xFF on every beat but the last, and on the last
-it keeps octets from lane 0 up. ``tlast`` is set on the last beat only.
+Each frame on ``m_axis_cpu`` is two metadata beats followed by the stored frame, octet 0
+in ``tdata[7:0]``, without FCS. ``tkeep`` is 0xFF on every beat but the last, and on the
+last it keeps octets from lane 0 up. ``tlast`` is set on the last beat only.
 
 .. list-table::
    :header-rows: 1
 
-   * - Metadata bits
+   * - First metadata beat, bits
      - Field
    * - 3:0
      - Ingress port
@@ -185,6 +187,8 @@ it keeps octets from lane 0 up. ``tlast`` is set on the last beat only.
      - Stored length in octets
    * - other
      - Zero
+
+The second metadata beat is the frame's receive stamp in the format of ``doc/time.rst``.
 
 ``tready`` low stalls the stream, and the buffer manager then holds the frames queued for
 the CPU, so they are drained at the CPU's pace and dropped by admission once its queues
@@ -210,6 +214,11 @@ Each packet on ``s_axis_cpu`` is one control beat followed by the frame without 
      - Traffic class
    * - 24
      - ``LOOKUP``: ignore the mask and forward by DA lookup, as for a received frame
+   * - 25
+     - ``TWO_STEP``: stamp the frame as it leaves each egress port into the two-step FIFO
+       of the time unit
+   * - 47:32
+     - ``TAG``: software tag given with each two-step entry of the frame
    * - other
      - Reserved, write zero
 

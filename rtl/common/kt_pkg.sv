@@ -200,6 +200,44 @@ package kt_pkg;
   localparam logic [3:0] UNIT_FDB = 4'hA;
   localparam logic [3:0] UNIT_BM = 4'hB;
   localparam logic [3:0] UNIT_SCHED = 4'hC;
+  localparam logic [3:0] UNIT_TIME = 4'hD;
+
+  // PTP TIME
+  localparam int unsigned SEC_W = 48;
+  localparam int unsigned NS_W = 30;  // 0 to 999,999,999
+  localparam int unsigned FRAC_W = 32;  // binary fraction of a nanosecond
+  localparam int unsigned INC_NS_W = 8;
+  localparam logic [NS_W-1:0] NS_PER_SEC = NS_W'(1_000_000_000);
+  localparam logic [INC_NS_W-1:0] DEFAULT_INC_NS = INC_NS_W'(2);  // 2.777... ns at 360 MHz
+  localparam logic [FRAC_W-1:0] DEFAULT_INC_FRAC = 32'hC71C_71C7;
+  localparam int unsigned TIME_BUS_DELAY = 2;  // core cycles from the clock to kt_time_if
+  localparam int unsigned TIME_MARK_PERIOD = 97;  // core cycles, prime to the 288-cycle beat
+
+  typedef struct packed {
+    logic [SEC_W-1:0]  sec;
+    logic [NS_W-1:0]   ns;
+    logic [FRAC_W-1:0] frac;
+  } ptp_time_t;
+
+  // Timestamp of a frame's SMD, 64 bits, as stored with the frame and given to the CPU.
+  localparam int unsigned STAMP_SEC_W = 24;
+  localparam int unsigned STAMP_FRAC_W = 8;
+  typedef struct packed {
+    logic                    valid;
+    logic                    uncertain;  // local time not locked, or settling after a step
+    logic [STAMP_SEC_W-1:0]  sec;        // low bits of the seconds
+    logic [NS_W-1:0]         ns;
+    logic [STAMP_FRAC_W-1:0] frac;
+  } stamp_t;
+
+  // CPU control beat fields beyond those of the classifier
+  localparam int unsigned CTL_TWO_STEP_BIT = 25;
+  localparam int unsigned TWO_STEP_TAG_W = 16;
+  localparam int unsigned CTL_TAG_LSB = 32;
+  localparam int unsigned TWO_STEP_DEPTH = 16;
+
+  // Octet time on the XGMII pins, 0.8 ns, in fractions of a nanosecond
+  localparam logic [FRAC_W-1:0] OCTET_TIME_FRAC = 32'hCCCC_CCCD;
 
   // MAC MERGE EVENTS
   // Pulses from the receive MAC Merge to port control, one frame end per cycle at most.

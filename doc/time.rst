@@ -1,0 +1,175 @@
+Time unit
+=========
+
+The time unit keeps the PTP time of the switch and stamps frames at their SMD. The clock
+itself runs in the core domain in ``kt_time``. A stamp must be good to one 0.8 ns octet
+time and a core cycle is 2.78 ns, so stamps are taken in the XGMII domains. Each of the
+2P XGMII domains keeps a local copy of the time (``kt_time_local``), locked to the core
+time by a tracking loop.
+
+PTP clock
+---------
+
+The clock holds seconds (48 bits), nanoseconds (0 to 999,999,999) and a 32-bit binary
+fraction of a nanosecond. ``T(n)`` is the value it holds after core edge ``n``. After a
+core reset ``T`` is zero, and from the first core edge at which ``core_rst_n`` is sampled
+high the clock adds the increment at every edge::
+
+    T(n) = T(n - 1) + increment
+
+with a carry from fraction to nanoseconds and a rollover from 999,999,999 ns to the next
+second. The increment has 8 bits of whole nanoseconds and 32 bits of fraction (reset
+value 2.7777777775 ns). A new increment and a step take effect at the edges that
+``doc/regs/time.rst`` gives. A step adds a signed offset of seconds and nanoseconds to
+the value of that edge, on top of the increment. A step that would take the time below
+zero leaves it at the value modulo 2^48 seconds, which software must avoid.
+
+The PTP time at an instant ``t`` between core edges ``n`` and ``n + 1`` is taken as
+``T(n)`` plus the part of the increment in proportion to the time elapsed since edge
+``n``. The reference model uses this to find the PTP time of an XGMII edge, and the
+tracking loops below aim at it.
+
+Every core consumer reads the time from ``kt_time_if``. After edge ``n`` its ``now``
+field holds ``T(n - 2)`` (``TIME_BUS_DELAY``), the same value for every consumer. Its
+``step`` pulse marks the first value of ``now`` that includes a step.
+
+PPS
+---
+
+``pps`` is a register in the core domain. It rises after the edge ``n`` at which the
+seconds of ``T(n)`` differ from those of ``T(n - 1)``, so it rises within one core cycle
+of the second boundary of the PTP time. It stays high for ``PPS_WIDTH`` core cycles. A
+step that changes the seconds also raises it. A rise while ``pps`` is high restarts the
+width count.
+
+Time in the XGMII domains
+-------------------------
+
+Every ``TIME_MARK_PERIOD`` (97) core cycles the clock sends a time mark: at edge ``m``
+the ``mark_toggle`` of ``kt_time_if`` flips and its ``mark`` field loads ``T(m - 2)``.
+The mark is held for 97 core cycles, far longer than the two-flop synchronizer of a local
+domain takes, so the local domain reads the mark value only after it has seen the toggle.
+The core clock and a 156.25 MHz XGMII clock beat with a period of 288 core cycles, and
+97 is prime to 288, so the marks fall at every relative phase of the two clocks.
+
+Each local domain advances its own time every cycle of its clock by a local increment
+(nominally 6.4 ns). When it sees a mark it compares the mark's value with its own time at
+that moment, less the known delay of the mark path, and feeds the difference to a
+tracking loop that corrects its phase and its increment. One comparison has an error of
+up to one XGMII cycle from the synchronizer, but averaged over the phases of the beat the
+error is known, so the loop's average converges on the core time.
+
+A local domain is *locked* once its estimated error has stayed within the lock window for
+the number of marks that ``kt_time_local`` states. It loses lock on a reset of its own
+domain, and when a mark differs from its own time by more than the capture limit (a
+step, or a core reset that restarted the clock). It then loads the mark's value and locks
+again. The lock state of every domain is seen in ``TIME_STATUS``.
+
+.. list-table:: Local time targets
+   :header-rows: 1
+
+   * - Figure
+     - Target
+   * - Error of the local time at an XGMII edge, locked, clocks within 100 ppm of nominal
+     - within 0.4 ns
+   * - Same, during a rate adjustment of up to 100 ppm
+     - within 0.4 ns
+   * - Lock time after a reset of the domain or after a step
+     - 40 us or less
+
+``doc/time_local.rst`` gives the loop, its constants and the figures measured.
+
+Stamps
+------
+
+A stamp is 64 bits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 7:0
+     - Fraction of a nanosecond, in units of 2^-8 ns
+   * - 37:8
+     - Nanoseconds, 0 to 999,999,999
+   * - 61:38
+     - Seconds, bits 23:0
+   * - 62
+     - ``UNCERTAIN``: taken while the local time was not locked
+   * - 63
+     - ``VALID``: a stamp was taken
+
+The stamp of a frame is the PTP time at which its SMD octet crosses the XGMII pins. On
+64-bit XGMII every lane of a word is sampled at one clock edge, so the SMD's time is that
+edge's time plus its lane times 0.8 ns:
+
+* Receive: the edge of ``xgmii_rx_clk`` at which the word that carries the SMD is sampled
+  from ``xgmii_rxd``. With /S/ in lane 0 the SMD is in lane 7 of the same word, with /S/ in
+  lane 4 it is in lane 3 of the next word.
+* Transmit: the edge of ``xgmii_tx_clk`` after which the word that carries the SMD is on
+  ``xgmii_txd``.
+
+A frame's stamp is that of the mPacket that starts it: its SMD-E, or for a preemptable
+frame its SMD-S. Continuation mPackets are not stamped. The stamp is the local time of that
+edge, plus the lane times 0.8 ns, plus the fixed constant that refers the local time's
+register stage to the pins. It is truncated to the 2^-8 ns of the stamp format.
+
+Every received frame carries its stamp through the buffer with the frame. A frame handed
+to the CPU gives it in its second metadata beat (``doc/regs/host.rst``). A frame from the
+CPU whose control beat has ``TWO_STEP`` set is stamped as it leaves each egress port, and
+the stamp goes into the two-step FIFO with the port and the control beat's tag. A stamp
+is never taken for verify or response mPackets.
+
+Two-step FIFO
+-------------
+
+The FIFO holds 16 entries of port, tag and stamp, in the order in which the stamps reach
+the core. Each port can have one transmit stamp on its way to the FIFO at a time, beside
+the one being taken, and ports are served round robin, so no stamp is lost before the
+FIFO. An entry that finds the FIFO full is dropped, counted in ``TWO_STEP_DROPS`` and
+flagged in ``TWO_STEP_STATUS``. Software reads entries through ``TWO_STEP_POP`` and the
+stamp registers, and event 0 of the window keeps the interrupt status set while the FIFO
+is not empty.
+
+Resets
+------
+
+The time unit is reset with the core. A core reset restarts the clock at zero, and every
+local domain loses lock at its next mark. A reset of one XGMII domain clears that domain's
+local time and lock, so its stamps are flagged ``UNCERTAIN`` until it locks again. A
+transmit stamp in flight when its transmit domain is reset is lost, and the two-step FIFO
+gets no entry for that frame. A frame whose receive stamp was taken before lock still
+carries it, flagged.
+
+Units and interfaces
+--------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Carried by
+   * - PTP time and marks to every consumer
+     - ``kt_time_if`` from ``kt_time`` (``now``, ``step``, ``mark_toggle``, ``mark``)
+   * - Receive stamp from the XGMII receive domain to the core
+     - ``kt_rx_mm``: taken by its ``kt_time_local`` at the front end and crossed with the
+       mPacket's start word
+   * - Receive stamp with the frame
+     - ``meta`` of ``kt_frame_if`` with ``sof`` on the express and pMAC contexts (the CPU
+       context carries its control beat there), kept by the buffer manager with the
+       frame's descriptors and given on ``meta`` of ``kt_cell_if`` with ``first``
+   * - Stamp to the CPU
+     - ``kt_host_cpu_out`` sends ``meta`` as the second metadata beat
+   * - Two-step flag and tag to the egress port
+     - the control beat in ``meta`` of ``kt_cell_if`` of a frame whose source port is the
+       CPU
+   * - Transmit stamp back to the core
+     - ``kt_tx_mm``: its ``kt_time_local`` stamps the flagged start word as it leaves the
+       transmit FIFO, and the stamp returns through a small clock-crossing FIFO and is
+       paired with the tag in the core
+   * - Two-step entry to the time unit
+     - ``kt_two_step_if`` from each ``kt_tx_mm`` to ``kt_time``
+   * - Lock state
+     - a ``time_locked`` level from each ``kt_rx_mm`` and ``kt_tx_mm``, synchronized to
+       the core, to ``kt_time``
