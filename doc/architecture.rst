@@ -40,7 +40,8 @@ side. None has a ready signal unless listed.
   on the ``eof`` word is ``RX_GOOD`` or the first error seen. A frame that is not good must
   not be forwarded. The FCS has been checked and removed. Words of one frame may be
   separated by idle cycles, for instance while an express frame passes between two
-  fragments. ``meta`` is used only on the CPU context and holds the CPU control beat.
+  fragments. ``meta`` comes with ``sof``. On a port's contexts it holds the frame's receive
+  stamp (``doc/time.rst``), and on the CPU context the CPU control beat.
 
 ``kt_decision_if``, one bus, from ``kt_classifier`` to ``kt_bm``.
   Exactly one decision for every ``sof`` on every context, in frame order per context, at
@@ -65,7 +66,8 @@ side. None has a ready signal unless listed.
   sink discards the frame in progress and every cell it holds for the stream (returning
   their credits), ends an open mPacket with /E/, and forgets a cut frame waiting to resume.
   The next cell is then a ``first``. ``done`` pulses once for every frame the sink
-  finishes, sent or dropped.
+  finishes, sent or dropped. ``meta`` with ``first`` is the frame's ``meta`` word from
+  ``kt_frame_if``, kept by the buffer manager with the frame.
 
 ``kt_sched_if``, between ``kt_bm`` and ``kt_egress_sched``.
   The buffer manager shows which queues hold a frame not yet dequeued, their head frame
@@ -89,3 +91,13 @@ side. None has a ready signal unless listed.
   every request to a window, so the host discards an answer that comes after its time-out.
   ``apply`` pulses when software writes ``CFG_APPLY``. ``events`` are one-cycle pulses that
   set the unit's bits in the host's interrupt status.
+
+``kt_time_if``, one bus, from ``kt_time`` to every consumer of the PTP time.
+  ``now`` is the PTP time two core cycles late, the same value for every consumer, with a
+  ``step`` pulse on the first value that includes a step. ``mark_toggle`` flips every 97
+  core cycles and ``mark`` holds the time it was loaded with, for the tracking loops of the
+  XGMII domains (``doc/time.rst``).
+
+``kt_two_step_if``, one per port, from ``kt_tx_mm`` to ``kt_time``.
+  The transmit stamp and software tag of a frame that the CPU flagged for two-step, with
+  ``valid`` held until ``ready``.
