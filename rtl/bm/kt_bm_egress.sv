@@ -394,6 +394,7 @@ module kt_bm_egress #(
     assign stream_out[stream].src_port  = out_src_port_q;
     assign stream_out[stream].tclass    = out_tclass_q;
     assign stream_out[stream].reason    = out_reason_q;
+    assign stream_out[stream].meta      = '0;
     assign stream_out[stream].data      = out_data_q;
   end
 

@@ -11,14 +11,15 @@ interface kt_cell_if;
   logic [PORT_W-1:0]        src_port;   // with first
   tclass_t                  tclass;     // with first
   reason_e                  reason;     // with first
+  logic [WORD_W-1:0]        meta;       // with first: the frame's meta word
   logic [CELL_W-1:0]        data;       // octet 0 in bits 7:0
   logic                     credit;     // sink: one held cell released
   logic                     done;       // sink: a frame finished on the wire or was dropped
 
   modport src(output valid, output abort, output first, output last, output bytes,
-              output frame_len, output src_port, output tclass, output reason, output data,
-              input credit, input done);
+              output frame_len, output src_port, output tclass, output reason, output meta,
+              output data, input credit, input done);
   modport snk(input valid, input abort, input first, input last, input bytes, input frame_len,
-              input src_port, input tclass, input reason, input data, output credit,
+              input src_port, input tclass, input reason, input meta, input data, output credit,
               output done);
 endinterface

@@ -9,3 +9,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kt_fdb_if.sv" -match "*rsp_tag*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kt_decision_if.sv" -match "*seq*"
 // PORT only names the receive MAC Merge instance; its logic is the same for every port.
 lint_off -rule UNUSEDPARAM -file "*rtl/rx_mm/kt_rx_mm.sv" -match "*PORT*"
+// A transmit port reads only the two-step bits of the meta word, and only the CPU sink
+// reads all of it.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kt_cell_if.sv" -match "*meta*"

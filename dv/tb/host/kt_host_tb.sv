@@ -83,6 +83,7 @@ module kt_host_tb #(
   logic [      PORT_W-1:0] cell_src_port = '0;
   tclass_t                 cell_tclass = '0;
   reason_e                 cell_reason = reason_e'(0);
+  logic [      WORD_W-1:0] cell_meta = '0;
   logic [      CELL_W-1:0] cell_data = '0;
   logic                    cpu_ready = 1'b1;
 
@@ -95,6 +96,7 @@ module kt_host_tb #(
   assign cpu_stream.src_port  = cell_src_port;
   assign cpu_stream.tclass    = cell_tclass;
   assign cpu_stream.reason    = cell_reason;
+  assign cpu_stream.meta      = cell_meta;
   assign cpu_stream.data      = cell_data;
 
   kt_host #(
