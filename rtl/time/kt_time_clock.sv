@@ -1,0 +1,270 @@
+// PTP clock of the core domain, with the time bus, the marks and the pps output.
+module kt_time_clock
+  import kt_pkg::*;
+(
+    input logic core_clk,
+    input logic core_rst_n,
+
+    // COMMANDS
+    input logic [INC_NS_W-1:0] inc_ns,      // register value, taken at apply_inc
+    input logic [  FRAC_W-1:0] inc_frac,
+    input logic                apply_inc,   // one cycle after the request edge
+    input logic [        31:0] step_sec,    // signed
+    input logic [    NS_W-1:0] step_ns,     // below NS_PER_SEC when apply_step is high
+    input logic                apply_step,  // one cycle after the request edge, step accepted
+    input logic [        31:0] pps_width,
+
+    // TIME
+    output ptp_time_t current,      // T(n) after edge n
+    output ptp_time_t now,          // T(n - TIME_BUS_DELAY) after edge n
+    output logic      now_step,
+    output logic      mark_toggle,
+    output ptp_time_t mark,
+    output logic      pps,
+    output logic      pps_rise
+);
+
+  // The clock is built as U + D. U runs from reset with the increment and is never stepped,
+  // so its loop holds two short adds. D holds the sum of all steps and changes only at a
+  // step. U is computed ahead of T: its fraction two cycles and its nanoseconds one cycle,
+  // so that T(n) is registered at edge n and pps can rise at that same edge.
+  localparam logic [FRAC_W:0] TWO_INC_FRAC = {1'b0, DEFAULT_INC_FRAC} + {1'b0, DEFAULT_INC_FRAC};
+  localparam logic [NS_W+1:0] NS_OVER = {2'b10, NS_W'(0)} - (NS_W + 2)'(NS_PER_SEC);
+  localparam int unsigned MARK_COUNT_W = $clog2(TIME_MARK_PERIOD);
+  localparam logic [MARK_COUNT_W-1:0] MARK_LAST = MARK_COUNT_W'(TIME_MARK_PERIOD - 1);
+
+  // INCREMENT
+  logic [INC_NS_W-1:0] inc_ns_q;
+  logic [  FRAC_W-1:0] inc_frac_q;
+  logic [INC_NS_W-1:0] inc_ns_sel;
+  logic [  FRAC_W-1:0] inc_frac_sel;
+
+  assign inc_ns_sel   = apply_inc ? inc_ns : inc_ns_q;
+  assign inc_frac_sel = apply_inc ? inc_frac : inc_frac_q;
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      inc_ns_q   <= DEFAULT_INC_NS;
+      inc_frac_q <= DEFAULT_INC_FRAC;
+    end else if (apply_inc) begin
+      inc_ns_q   <= inc_ns;
+      inc_frac_q <= inc_frac;
+    end
+  end
+
+  // FRACTION STAGE
+  // After edge n: fraction of U(n + 2), its carry into the nanoseconds, and the whole
+  // nanoseconds of that update.
+  logic [  FRAC_W-1:0] frac_q;
+  logic                carry_q;
+  logic [INC_NS_W-1:0] add_ns_q;
+
+  // Always enabled: the clock advances at every edge.
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      frac_q   <= TWO_INC_FRAC[FRAC_W-1:0];
+      carry_q  <= TWO_INC_FRAC[FRAC_W];
+      add_ns_q <= DEFAULT_INC_NS;
+    end else begin
+      {carry_q, frac_q} <= {1'b0, frac_q} + {1'b0, inc_frac_sel};
+      add_ns_q          <= inc_ns_sel;
+    end
+  end
+
+  // NANOSECOND STAGE
+  // After edge n: U(n + 1). The rollover is the carry of a second adder that already
+  // subtracts a second, so no compare follows the add.
+  logic [FRAC_W-1:0] u_frac_q;
+  logic [  NS_W-1:0] u_ns_q;
+  logic [ SEC_W-1:0] u_sec_q;
+  logic [  NS_W-1:0] u_sum;
+  logic [  NS_W+1:0] u_over;
+  logic              u_roll;
+
+  assign u_sum  = u_ns_q + NS_W'(add_ns_q) + NS_W'(carry_q);
+  assign u_over = (NS_W + 2)'(u_ns_q) + (NS_W + 2)'(add_ns_q) + (NS_W + 2)'(carry_q) + NS_OVER;
+  assign u_roll = u_over[NS_W+1];
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      u_frac_q <= DEFAULT_INC_FRAC;
+      u_ns_q   <= NS_W'(DEFAULT_INC_NS);
+      u_sec_q  <= '0;
+    end else begin
+      u_frac_q <= frac_q;
+      u_ns_q   <= u_roll ? u_over[NS_W-1:0] : u_sum;
+      u_sec_q  <= u_roll ? u_sec_q + SEC_W'(1) : u_sec_q;
+    end
+  end
+
+  // STEP
+  // A step is added to D over two cycles: the sums at the first edge, the normalisation at
+  // the second. D then holds the new value for the output stage at the edge after, which
+  // is the third edge after apply_step.
+  logic [ NS_W-1:0] d_ns_q;
+  logic [SEC_W-1:0] d_sec_q;
+  logic             step_sum_q;
+  logic             step_load_q;
+  logic [ NS_W-1:0] step_ns_sum_q;
+  logic [ NS_W+1:0] step_ns_over_q;
+  logic [SEC_W-1:0] step_sec_sum_q;
+  logic [SEC_W-1:0] step_sec_carry_q;
+  logic             step_carry;
+
+  assign step_carry = step_ns_over_q[NS_W+1];
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      step_sum_q  <= 1'b0;
+      step_load_q <= 1'b0;
+    end else if (apply_step || step_sum_q || step_load_q) begin
+      step_sum_q  <= apply_step;
+      step_load_q <= step_sum_q;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      step_ns_sum_q    <= '0;
+      step_ns_over_q   <= '0;
+      step_sec_sum_q   <= '0;
+      step_sec_carry_q <= '0;
+    end else if (apply_step) begin
+      step_ns_sum_q    <= d_ns_q + step_ns;
+      step_ns_over_q   <= (NS_W + 2)'(d_ns_q) + (NS_W + 2)'(step_ns) + NS_OVER;
+      step_sec_sum_q   <= d_sec_q + SEC_W'(signed'(step_sec));
+      step_sec_carry_q <= d_sec_q + SEC_W'(signed'(step_sec)) + SEC_W'(1);
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      d_ns_q  <= '0;
+      d_sec_q <= '0;
+    end else if (step_sum_q) begin
+      d_ns_q  <= step_carry ? step_ns_over_q[NS_W-1:0] : step_ns_sum_q;
+      d_sec_q <= step_carry ? step_sec_carry_q : step_sec_sum_q;
+    end
+  end
+
+  // OUTPUT STAGE
+  // T(n) = U(n) + D at edge n, with one normalisation.
+  ptp_time_t             time_q;
+  logic      [ NS_W-1:0] t_sum;
+  logic      [ NS_W+1:0] t_over;
+  logic                  t_wrap;
+  logic      [SEC_W-1:0] t_sec;
+  logic      [SEC_W-1:0] t_sec_carry;
+  logic                  second_change;
+
+  assign t_sum         = u_ns_q + d_ns_q;
+  assign t_over        = (NS_W + 2)'(u_ns_q) + (NS_W + 2)'(d_ns_q) + NS_OVER;
+  assign t_wrap        = t_over[NS_W+1];
+  assign t_sec         = u_sec_q + d_sec_q;
+  assign t_sec_carry   = u_sec_q + d_sec_q + SEC_W'(1);
+
+  // Both candidate seconds are compared with the last ones while the wrap is decided.
+  assign second_change = t_wrap ? (t_sec_carry != time_q.sec) : (t_sec != time_q.sec);
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      time_q <= '0;
+    end else begin
+      time_q.sec  <= t_wrap ? t_sec_carry : t_sec;
+      time_q.ns   <= t_wrap ? t_over[NS_W-1:0] : t_sum;
+      time_q.frac <= u_frac_q;
+    end
+  end
+
+  // TIME BUS
+  ptp_time_t       late_q;
+  ptp_time_t       now_q;
+  logic      [2:0] step_pipe_q;  // step reached T, then the first and second delay stages
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      late_q <= '0;
+      now_q  <= '0;
+    end else begin
+      late_q <= time_q;
+      now_q  <= late_q;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      step_pipe_q <= '0;
+    end else if (step_load_q || |step_pipe_q) begin
+      step_pipe_q <= {step_pipe_q[1:0], step_load_q};
+    end
+  end
+
+  // MARKS
+  logic      [MARK_COUNT_W-1:0] mark_count_q;
+  logic                         mark_toggle_q;
+  ptp_time_t                    mark_q;
+  logic                         mark_due;
+
+  assign mark_due = mark_count_q == MARK_LAST;
+
+  // Always enabled: the period counts every edge.
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      mark_count_q <= '0;
+    end else begin
+      mark_count_q <= mark_due ? '0 : mark_count_q + MARK_COUNT_W'(1);
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      mark_toggle_q <= 1'b0;
+      mark_q        <= '0;
+    end else if (mark_due) begin
+      mark_toggle_q <= !mark_toggle_q;
+      mark_q        <= late_q;
+    end
+  end
+
+  // PPS
+  logic        pps_q;
+  logic        pps_rise_q;
+  logic [31:0] pps_left_q;  // cycles high after this one
+  logic        pps_last;
+
+  assign pps_last = pps_left_q == '0;
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      pps_q      <= 1'b0;
+      pps_left_q <= '0;
+    end else if (second_change || pps_q) begin
+      if (second_change) begin
+        pps_q      <= pps_width != '0;
+        pps_left_q <= pps_width - 32'd1;
+      end else if (pps_last) begin
+        pps_q <= 1'b0;
+      end else begin
+        pps_left_q <= pps_left_q - 32'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      pps_rise_q <= 1'b0;
+    end else if (second_change || pps_rise_q) begin
+      pps_rise_q <= second_change && !pps_q && (pps_width != '0);
+    end
+  end
+
+  // OUTPUTS
+  assign current     = time_q;
+  assign now         = now_q;
+  assign now_step    = step_pipe_q[2];
+  assign mark_toggle = mark_toggle_q;
+  assign mark        = mark_q;
+  assign pps         = pps_q;
+  assign pps_rise    = pps_rise_q;
+
+endmodule

@@ -1,0 +1,173 @@
+// Two-step FIFO: one holding register per port, round robin into 16 entries.
+module kt_time_two_step
+  import kt_pkg::*;
+#(
+    parameter  int unsigned NUM_PORTS = 6,
+    localparam int unsigned COUNT_W   = $clog2(TWO_STEP_DEPTH + 1),
+    localparam int unsigned ENTRY_W   = PORT_W + TWO_STEP_TAG_W + $bits(stamp_t)
+) (
+    input logic core_clk,
+    input logic core_rst_n,
+
+    // PORTS
+    input  logic   [NUM_PORTS-1:0]                     source_valid,
+    input  logic   [NUM_PORTS-1:0][TWO_STEP_TAG_W-1:0] source_tag,
+    input  stamp_t [NUM_PORTS-1:0]                     source_stamp,
+    output logic   [NUM_PORTS-1:0]                     source_ready,
+
+    // REGISTERS
+    input  logic                        pop,        // with the request
+    output logic                        pop_valid,  // the cycle after pop
+    output logic   [        PORT_W-1:0] pop_port,
+    output logic   [TWO_STEP_TAG_W-1:0] pop_tag,
+    output stamp_t                      pop_stamp,
+    output logic   [       COUNT_W-1:0] entries,
+    output logic                        dropped     // an entry found the FIFO full
+);
+
+  localparam int unsigned ADDR_W = $clog2(TWO_STEP_DEPTH);
+  localparam int unsigned SELECT_W = NUM_PORTS > 1 ? $clog2(NUM_PORTS) : 1;
+  localparam logic [COUNT_W-1:0] FULL = COUNT_W'(TWO_STEP_DEPTH);
+
+  typedef struct packed {
+    logic [PORT_W-1:0]         port;
+    logic [TWO_STEP_TAG_W-1:0] tag;
+    stamp_t                    stamp;
+  } entry_t;
+
+  // HOLDING REGISTERS
+  logic   [NUM_PORTS-1:0]                     hold_valid_q;
+  logic   [NUM_PORTS-1:0][TWO_STEP_TAG_W-1:0] hold_tag_q;
+  stamp_t [NUM_PORTS-1:0]                     hold_stamp_q;
+  logic   [NUM_PORTS-1:0]                     take;
+  logic   [NUM_PORTS-1:0]                     grant;
+
+  assign source_ready = ~hold_valid_q;
+  assign take         = source_valid & ~hold_valid_q;
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      hold_valid_q <= '0;
+    end else if (|take || |grant) begin
+      hold_valid_q <= (hold_valid_q | take) & ~grant;
+    end
+  end
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : gen_hold
+    always_ff @(posedge core_clk) begin
+      if (!core_rst_n) begin
+        hold_tag_q[port]   <= '0;
+        hold_stamp_q[port] <= '0;
+      end else if (take[port]) begin
+        hold_tag_q[port]   <= source_tag[port];
+        hold_stamp_q[port] <= source_stamp[port];
+      end
+    end
+  end
+
+  // ROUND ROBIN
+  // The search starts at the port after the one served last.
+  logic [SELECT_W-1:0] last_q;
+  logic [SELECT_W-1:0] select;
+  logic                select_valid;
+
+  always_comb begin
+    select       = last_q;
+    select_valid = 1'b0;
+    for (int offset = 1; offset <= NUM_PORTS; offset++) begin
+      int candidate;
+      candidate = int'(last_q) + offset;
+      if (candidate >= NUM_PORTS) candidate -= NUM_PORTS;
+      if (!select_valid && hold_valid_q[candidate]) begin
+        select       = SELECT_W'(candidate);
+        select_valid = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    grant = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      grant[port] = select_valid && (int'(select) == port);
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      last_q <= SELECT_W'(NUM_PORTS - 1);
+    end else if (select_valid) begin
+      last_q <= select;
+    end
+  end
+
+  // FIFO
+  // A push is decided on the count before a pop of the same edge.
+  logic   [ ADDR_W-1:0] head_q;
+  logic   [ ADDR_W-1:0] tail_q;
+  logic   [COUNT_W-1:0] count_q;
+  logic                 pop_valid_q;
+  logic                 dropped_q;
+  logic                 push;
+  logic                 pull;
+  entry_t               write_entry;
+  entry_t               read_entry;
+
+  assign push = select_valid && (count_q != FULL);
+  assign pull = pop && (count_q != '0);
+
+  always_comb begin
+    write_entry.port  = PORT_W'(select);
+    write_entry.tag   = hold_tag_q[select];
+    write_entry.stamp = hold_stamp_q[select];
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      head_q  <= '0;
+      tail_q  <= '0;
+      count_q <= '0;
+    end else if (push || pull) begin
+      if (push) tail_q <= tail_q + ADDR_W'(1);
+      if (pull) head_q <= head_q + ADDR_W'(1);
+      count_q <= count_q + COUNT_W'(push) - COUNT_W'(pull);
+    end
+  end
+
+  kt_ram_1r1w #(
+      .DEPTH(TWO_STEP_DEPTH),
+      .WIDTH(ENTRY_W)
+  ) u_entries (
+      .clk       (core_clk),
+      .read      (pull),
+      .read_addr (head_q),
+      .read_data (read_entry),
+      .write     (push),
+      .write_addr(tail_q),
+      .write_data(write_entry)
+  );
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      pop_valid_q <= 1'b0;
+    end else if (pop || pop_valid_q) begin
+      pop_valid_q <= pull;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      dropped_q <= 1'b0;
+    end else if (select_valid || dropped_q) begin
+      dropped_q <= select_valid && !push;
+    end
+  end
+
+  // OUTPUTS
+  assign pop_valid = pop_valid_q;
+  assign pop_port  = read_entry.port;
+  assign pop_tag   = read_entry.tag;
+  assign pop_stamp = read_entry.stamp;
+  assign entries   = count_q;
+  assign dropped   = dropped_q;
+
+endmodule
