@@ -143,8 +143,8 @@ The write pipeline has three stages:
    * - Cycle
      - Step
    * - A
-     - Round-robin arbitration among writers with a staged cell. A writer already in stage
-       B needs a second staged cell.
+     - Round-robin arbitration among writers with a staged cell. A writer in stage B is
+       not granted, so the cells of one writer are allocated at least two cycles apart.
    * - B
      - Bank choice, round robin among banks that have a free cell and are not read in the
        next cycle. The cell number is taken from that bank's free list and registered with
@@ -153,6 +153,13 @@ The write pipeline has three stages:
      - Data RAM write. The link of the frame's previous cell is written with the new cell
        number unless the cell is the frame's first. The writer adds the cell to the frame's
        cell list.
+
+The allocated cell number reaches the writer in stage C, too late to leave the writer again
+in that cycle. The writer therefore gives stage B the previous cell from its last-cell
+register, which is current because its cells are never allocated in consecutive cycles.
+A context receives at most one word per cycle, so only a frame end fills a cell in fewer
+than eight cycles, and a 10 Gb/s port needs a new cell at most every 12 cycles. One
+allocation every second cycle keeps up, and the four staging cells take up bursts.
 
 A frame is truncated when it needs a new cell while all four staging cells are full or
 when it would need a 25th cell. The writer then stops writing it and ignores its words up
@@ -175,9 +182,12 @@ admitted if all of these hold:
 
 The counts used lag the cell writes by up to four cycles. In the second cycle one
 descriptor is reserved for every admitted destination, provided that the reserved
-descriptors plus the new ones do not exceed ``desc_free_count``. Otherwise none is reserved
-and the frame has no admitted destination. A decision for a frame that was already refused
-or dropped is consumed without effect and reserves nothing.
+descriptors plus the new ones do not exceed the free descriptor count of the cycle before,
+less the append of that cycle. Otherwise none is reserved and the frame has no admitted
+destination. The registered count keeps ``desc_free_count`` off the admitted mask. A
+descriptor returned in the cycle before is counted one cycle late, which errs on the safe
+side. A decision for a frame that was already refused or dropped is consumed without
+effect and reserves nothing.
 
 A decision with an empty mask drops the frame (``DROP`` reason 5). A non-empty mask with no
 admitted destination drops it as well (reason 4), and every refused destination counts in
@@ -196,9 +206,11 @@ Enqueue
 
 A frame is complete when its last cell has been allocated and its decision is applied. A
 complete frame with admitted destinations moves to the pending FIFO of its context, eight
-entries deep, in the next cycle. The engine serves the heads of the pending FIFOs. Express
-contexts are served first, round robin among them. When no express head can be served,
-the pMAC contexts and the CPU context are served round robin.
+entries deep, in the next cycle. A one-cell frame that was completed by the stage B of its
+cell waits one cycle more, until the cell number is in its cell list. The engine serves the
+heads of the pending FIFOs. Express contexts are served first, round robin among them. When
+no express head can be served, the pMAC contexts and the CPU context are served round
+robin.
 
 The context to be served next is chosen one cycle ahead and held in a register until the
 engine takes its frame, so the choice is made from registered heads. A held pMAC or CPU
@@ -216,8 +228,8 @@ the reason of the decision. The queue number of each append comes from a registe
 is loaded with the next destination one cycle ahead. The next frame is taken in the cycle
 of the last append, so a frame of fan-out ``n`` occupies the engine for ``n`` cycles. With
 the engine idle, the first append comes four cycles after the later of the last cell's
-stage B and the cycle in which the decision is applied, and the last cell is in the data
-RAM by then.
+stage B and the cycle in which the decision is applied (five after the stage B of a one-cell
+frame), and the last cell is in the data RAM by then.
 
 Frames of one context are enqueued in the order they ended. Across the two contexts of one
 port the following rule keeps each class in order.
@@ -316,7 +328,8 @@ Checker modules are bound to the unit for simulation:
        ``NUM_CELLS``.
    * - ``kt_bm_writer_chk``
      - No start inside an open frame, every live decision finds its frame, staging and cell
-       lists never overflow, a free grant only answers a request.
+       lists never overflow, a free grant only answers a request, no allocation in the
+       cycle after the writer's previous one.
    * - ``kt_bm_enqueue_chk``
      - Pending FIFOs never overflow or underflow, one pop per cycle. Frames of one ingress
        port and class are enqueued in completion order, which is the rule of the note

@@ -158,7 +158,6 @@ module kt_bm
         .reserve_ok      (reserve_ok_q),
         .pending_count   (pending_count[ctx]),
         .head_ready      (head_ready[ctx]),
-        .head_ready2     (head_ready2[ctx]),
         .head_data       (head_data[ctx]),
         .head_first      (head_first[ctx]),
         .head_prev       (head_prev[ctx]),
@@ -192,6 +191,10 @@ module kt_bm
         .drop_pulse      (drop_pulse[ctx])
     );
   end
+
+  // A writer in the allocation stage is not granted again, because it links each cell to the
+  // previous one from a register.
+  assign head_ready2 = '0;
 
   // The decision bus carries one context per cycle, so at most one catch-up is valid.
   logic                           catch_any;

@@ -132,21 +132,40 @@ module kt_bm_admit
     end
   end
 
-  // Descriptors are reserved for every admitted destination or for none.
+  // FREE DESCRIPTOR FLOOR
+  // The compare takes the free count of the previous cycle less that cycle's append, so the
+  // outputs start from registers. A descriptor returned in that cycle is counted a cycle
+  // late, which errs on the safe side.
+  logic [DESC_ID_W:0] free_floor_d;
+  logic [DESC_ID_W:0] free_floor_q;
+
+  assign free_floor_d = desc_free_count - (DESC_ID_W + 1)'(append);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_floor_q <= '0;
+    end else if (free_floor_d != free_floor_q) begin
+      free_floor_q <= free_floor_d;
+    end
+  end
+
+  // Descriptors are reserved for every admitted destination or for none. The writer ignores
+  // the mask of a decision whose frame is gone, so adm_live only gates the reservation.
   logic [DESC_ID_W:0] reserved_q;
   logic [DESC_ID_W:0] reserved_need;
+  logic               grant;
   logic               accept;
 
   assign reserved_need = reserved_q + (DESC_ID_W + 1)'(d2_count_q);
-  assign accept = d2_valid_q && adm_live && (d2_count_q != '0) &&
-      (desc_free_count >= reserved_need);
+  assign grant = d2_valid_q && (d2_count_q != '0) && (free_floor_q >= reserved_need);
+  assign accept = grant && adm_live;
 
   assign adm_valid = d2_valid_q;
   assign adm_ctx = d2_ctx_q;
-  assign adm_mask = accept ? port_mask_t'(d2_admit_q) : '0;
+  assign adm_mask = grant ? port_mask_t'(d2_admit_q) : '0;
   assign adm_tclass = d2_tclass_q;
   assign adm_reason = d2_reason_q;
-  assign adm_refused = (d2_dest_q != '0) && !accept;
+  assign adm_refused = (d2_dest_q != '0) && !grant;
 
   // RESERVATION COUNT
   logic [DESC_ID_W:0] reserved_base;

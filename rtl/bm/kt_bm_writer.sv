@@ -23,7 +23,6 @@ module kt_bm_writer
 
     // STAGING HEAD TO THE WRITE ARBITER
     output logic                       head_ready,
-    output logic                       head_ready2,       // a second cell behind the head
     output logic       [   CELL_W-1:0] head_data,
     output logic                       head_first,
     output logic       [CELL_ID_W-1:0] head_prev,
@@ -111,12 +110,15 @@ module kt_bm_writer
 
   assign head_slot        = stage_slot_q[stage_rd_q];
   assign head_ready       = stage_count_q != '0;
-  assign head_ready2      = stage_count_q > STAGE_COUNT_W'(1);
   assign head_data        = stage_data_q[stage_rd_q];
   assign head_first       = stage_first_q[stage_rd_q];
-  assign head_prev        = list_write_q ? list_cell : last_cell_q;
   assign head_charge_mask = slot_decided_q[head_slot] ? slot_mask_q[head_slot] : '0;
   assign head_tclass      = slot_tclass_q[head_slot];
+
+  // A writer offers the arbiter no second staged cell, so its cells are allocated at least
+  // two cycles apart and the link address comes from the last-cell register. list_cell comes
+  // late from the allocator and must not reach an output.
+  assign head_prev        = last_cell_q;
 
   // DECISION TARGET
   logic [     SLOT_W-1:0] dec_target;
@@ -225,7 +227,7 @@ module kt_bm_writer
   logic [     SLOT_W-1:0] free_slot;
   logic                   free_any;
   logic [FRAME_SLOTS-1:0] slot_release;
-  logic                   push_list_bypass;
+  logic                   push_list_wait;
   logic [  CELL_ID_W-1:0] free_cell_d;
 
   always_comb begin
@@ -248,10 +250,12 @@ module kt_bm_writer
     end
   end
 
-  assign push_list_bypass = list_write_q && (list_slot_q == push_slot) && (list_index_q == '0);
+  // A one-cell frame waits a cycle for its list write, as a bypass of list_cell to push_head
+  // would run straight from an input to an output.
+  assign push_list_wait = list_write_q && (list_slot_q == push_slot) && (list_index_q == '0);
 
-  assign push_valid  = |slot_push_ready;
-  assign push_head   = push_list_bypass ? list_cell : slot_list_q[push_slot][0];
+  assign push_valid  = (|slot_push_ready) && !push_list_wait;
+  assign push_head   = slot_list_q[push_slot][0];
   assign push_len    = slot_len_q[push_slot];
   assign push_mask   = slot_mask_q[push_slot];
   assign push_tclass = slot_tclass_q[push_slot];

@@ -18,6 +18,7 @@ module kt_bm_writer_chk
     input logic [STAGE_COUNT_W-1:0]                    stage_count_q,
     input logic                                        stage_push,
     input logic                                        alloc_valid,
+    input logic                                        list_write_q,
     input logic [       SLOT_W-1:0]                    head_slot,
     input logic [  FRAME_SLOTS-1:0][FRAME_CELLS_W-1:0] slot_alloc_q,
     input logic                                        push_valid,
@@ -44,6 +45,9 @@ module kt_bm_writer_chk
   a_staging_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       stage_push |-> stage_count_q < STAGE_COUNT_W'(STAGE_CELLS));
+  // head_prev is the last-cell register, which is a cycle behind an allocation.
+  a_alloc_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> !list_write_q);
   a_alloc_staged :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> stage_count_q != '0);
   a_list_room :
@@ -72,6 +76,7 @@ bind kt_bm_writer kt_bm_writer_chk u_kt_bm_writer_chk (
     .stage_count_q (stage_count_q),
     .stage_push    (stage_push),
     .alloc_valid   (alloc_valid),
+    .list_write_q  (list_write_q),
     .head_slot     (head_slot),
     .slot_alloc_q  (slot_alloc_q),
     .push_valid    (push_valid),
