@@ -81,6 +81,8 @@ pnr-check-%:
 # EQUIVALENCE
 # With two clocks the pulse and crossing rule is off, as the checker cannot follow the
 # crossings; they are covered by the constraints and the FIFO proofs instead.
+# Where units.mk sets LAYOUT_EQ_X_ANY, an x of the reference (a read past the end of an
+# array) may take any value in the netlist, as gatesyn ref asks for the x it finds.
 # The checker refuses inputs in its own folder and paths through links, so the
 # inputs lie one folder below the real one where it runs.
 pnr-eq-%:
@@ -99,7 +101,7 @@ pnr-eq-%:
 	  echo "verilog_design2_top: '$*_flat'"; \
 	  echo "liberty_files: [$(shell echo $(PNR_LIBS) $(PNR_MACRO_LIBS) | sed 's/ /, /g')]"; \
 	  echo "mode: replace"; \
-	  echo "golden_x: free"; \
+	  echo "golden_x: $(if $(LAYOUT_EQ_X_ANY_$*),dont_care,free)"; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: [$(shell echo $(or $(LAYOUT_CLOCK_PORTS_$*),$(LAYOUT_CLOCKS_$*)) | sed 's/ /, /g')]"; \
 	  $(if $(word 2,$(LAYOUT_CLOCKS_$*)),echo "control_rule: off";) \
