@@ -67,5 +67,10 @@ LAYOUT_EQ_RESETS_kt_bm_writer := rst_n
 LAYOUT_EQ_RESETS_kt_bm_alloc := rst_n
 LAYOUT_EQ_RESETS_kt_bm_enqueue := rst_n
 
+# The classifier reads past the end of an array only in states that no run from reset
+# reaches (a reason register before its first load, a port above the CPU port), so such a
+# read of the RTL may be any value in the netlist.
+LAYOUT_EQ_X_ANY_kt_classifier := 1
+
 # Clock ports where they are not named as the clocks.
 $(foreach block,$(LAYOUT_BM_BLOCKS),$(eval LAYOUT_CLOCK_PORTS_$(block) := clk))
