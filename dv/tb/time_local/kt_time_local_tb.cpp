@@ -1,0 +1,302 @@
+// Local time testbench: a core clock model with marks, one XGMII domain, error at every edge.
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <string>
+#include <vector>
+
+#include "Vkt_time_local_tb_top.h"
+#include "verilated.h"
+
+namespace {
+
+// Fixed-point PTP time in 2^-32 ns, wide enough for the seconds of the tests
+typedef __int128 wide_t;
+constexpr wide_t kNs = wide_t(1) << 32;
+constexpr wide_t kSecond = kNs * 1000000000;
+constexpr double kCorePeriod = 1000.0 / 360.0;  // ns
+constexpr double kXgmiiPeriod = 6.4;
+constexpr int kMarkPeriod = 97;
+constexpr int kBusDelay = 2;
+constexpr wide_t kDefaultInc = (wide_t(2) << 32) + 0xC71C71C7;
+
+constexpr double kErrorTarget = 0.4;  // ns, locked
+constexpr double kLockTarget = 40000.0;  // ns
+
+struct Settings {
+  std::string name;
+  double xgmii_ppm = 0.0;
+  double core_ppm = 0.0;
+  double phase = 0.37;       // ns, first XGMII edge
+  double run_ns = 300000.0;
+  double rate_at = -1.0;     // ns: increment changes at the next core edge
+  double rate_ppm = 0.0;
+  double step_at = -1.0;     // ns: step at the next core edge
+  wide_t step = 0;
+  double domain_reset_at = -1.0;
+  double core_reset_at = -1.0;
+  uint64_t start_time_s = 0;  // core time at the first edge, whole seconds
+};
+
+// Independent model of the core clock: T(n) = T(n - 1) + increment, marks every 97 edges.
+struct CoreModel {
+  wide_t time = 0;  // T(n)
+  wide_t inc = kDefaultInc;
+  std::vector<wide_t> history;  // T(n), T(n-1), T(n-2)
+  uint64_t edges_since_reset = 0;
+  bool toggle = false;
+  wide_t mark = 0;
+  double last_edge = 0.0;  // real time of edge n
+  bool in_reset = false;
+
+  void reset(wide_t start) {
+    time = start;
+    history.assign(3, start);
+    edges_since_reset = 0;
+    toggle = false;
+    mark = 0;
+  }
+
+  // One core edge: the clock, then the time bus and its marks.
+  void edge(double at, wide_t step) {
+    last_edge = at;
+    if (in_reset) {
+      return;
+    }
+    time += inc + step;
+    history.insert(history.begin(), time);
+    history.resize(3);
+    edges_since_reset++;
+    if (edges_since_reset % kMarkPeriod == 0) {
+      toggle = !toggle;
+      mark = history[kBusDelay];
+    }
+  }
+
+  // PTP time at real time t after the last edge, interpolated over the next increment
+  double ptp_ns(double t) const {
+    double base = double(time) / double(kNs);
+    return base + double(inc) / double(kNs) * (t - last_edge) / core_period;
+  }
+
+  double core_period = kCorePeriod;
+};
+
+void split(wide_t value, uint64_t &sec, uint32_t &ns, uint32_t &frac) {
+  frac = uint32_t(value & 0xFFFFFFFFu);
+  wide_t whole_ns = value >> 32;
+  sec = uint64_t(whole_ns / 1000000000);
+  ns = uint32_t(whole_ns % 1000000000);
+}
+
+struct Result {
+  double worst = 0.0;
+  double worst_at = 0.0;
+  std::vector<double> lock_times;
+  int unlocked_events = 0;
+  bool ok = true;
+};
+
+Result run(const Settings &s, bool verbose) {
+  Vkt_time_local_tb_top top;
+  CoreModel core;
+  core.core_period = kCorePeriod / (1.0 + s.core_ppm * 1e-6);
+  double xgmii_period = kXgmiiPeriod / (1.0 + s.xgmii_ppm * 1e-6);
+  core.reset(wide_t(s.start_time_s) * kSecond);
+
+  Result result;
+  double next_core = 0.0;
+  double next_xgmii = s.phase;
+  uint64_t xgmii_edges = 0;
+  double event_at = 0.0;  // start of the current lock wait
+  bool waiting = true;
+  bool excluded = false;  // from a step or core reset until the reload that it causes
+  double excluded_from = 0.0;
+  bool rate_done = false, step_done = false, domain_done = false, core_done = false;
+  bool prev_locked = false;
+  int domain_reset_edges = 0;
+
+  top.clk = 0;
+  top.rst_n = 0;
+  top.mark_toggle = 0;
+  top.eval();
+
+  while (next_xgmii < s.run_ns) {
+    if (next_xgmii <= next_core) {
+      double at = next_xgmii;
+      next_xgmii = s.phase + double(++xgmii_edges) * xgmii_period;
+      // domain reset: held for 8 edges from the first 8 edges and at the chosen time
+      bool reset_now = xgmii_edges <= 8 || domain_reset_edges > 0;
+      if (!domain_done && s.domain_reset_at >= 0 && at >= s.domain_reset_at) {
+        domain_done = true;
+        domain_reset_edges = 8;
+        reset_now = true;
+      }
+      if (domain_reset_edges > 0) {
+        domain_reset_edges--;
+        if (domain_reset_edges == 0) {
+          event_at = at;
+          waiting = true;
+        }
+      }
+      top.rst_n = reset_now ? 0 : 1;
+      top.clk = 1;
+      top.eval();
+      // The registered time belongs to this edge.
+      wide_t local = (wide_t(top.local_sec) * 1000000000 + top.local_ns) * kNs + top.local_frac;
+      double error = double(local) / double(kNs) - core.ptp_ns(at);
+      bool locked = top.locked;
+      if (locked && !prev_locked && waiting) {
+        result.lock_times.push_back(at - event_at);
+        waiting = false;
+        if (verbose) printf("  lock at %.1f ns, %.2f us after the event\n", at, (at - event_at) / 1000.0);
+      }
+      if (!locked && prev_locked) {
+        result.unlocked_events++;
+        if (excluded) {
+          excluded = false;
+          event_at = excluded_from;
+          waiting = true;
+        }
+      }
+      prev_locked = locked;
+      if (locked && !excluded && std::fabs(error) > result.worst) {
+        result.worst = std::fabs(error);
+        result.worst_at = at;
+      }
+      if (top.uncertain == top.locked) {
+        printf("ERROR uncertain equals locked at %.1f ns\n", at);
+        result.ok = false;
+      }
+      top.clk = 0;
+      top.eval();
+    } else {
+      double at = next_core;
+      next_core += core.core_period;
+      wide_t step = 0;
+      if (!rate_done && s.rate_at >= 0 && at >= s.rate_at) {
+        rate_done = true;
+        core.inc = wide_t(std::llround(double(kDefaultInc) * (1.0 + s.rate_ppm * 1e-6)));
+      }
+      if (!step_done && s.step_at >= 0 && at >= s.step_at) {
+        step_done = true;
+        step = s.step;
+        excluded = true;
+        excluded_from = at;
+      }
+      if (!core_done && s.core_reset_at >= 0 && at >= s.core_reset_at) {
+        core_done = true;
+        core.in_reset = true;
+        core.reset(0);
+        excluded = true;
+        excluded_from = at;
+      } else if (core.in_reset && at >= s.core_reset_at + 200.0) {
+        core.in_reset = false;
+      }
+      core.edge(at, step);
+      uint64_t sec;
+      uint32_t ns, frac;
+      split(core.mark, sec, ns, frac);
+      top.mark_toggle = core.toggle;
+      top.mark_sec = sec;
+      top.mark_ns = ns;
+      top.mark_frac = frac;
+      top.eval();
+    }
+  }
+  top.final();
+  if (waiting) {
+    result.lock_times.push_back(1e12);
+  }
+  return result;
+}
+
+std::vector<Settings> tests() {
+  std::vector<Settings> list;
+  Settings s;
+  s.name = "nominal";
+  list.push_back(s);
+  s = Settings();
+  s.name = "fast_100ppm";
+  s.xgmii_ppm = 100.0;
+  s.phase = 3.31;
+  list.push_back(s);
+  s = Settings();
+  s.name = "slow_100ppm";
+  s.xgmii_ppm = -100.0;
+  s.phase = 5.9;
+  list.push_back(s);
+  s = Settings();
+  s.name = "rate_up";
+  s.xgmii_ppm = -100.0;
+  s.rate_at = 150000.0;
+  s.rate_ppm = 100.0;
+  list.push_back(s);
+  s = Settings();
+  s.name = "rate_down";
+  s.xgmii_ppm = 100.0;
+  s.phase = 2.2;
+  s.rate_at = 150000.0;
+  s.rate_ppm = -100.0;
+  list.push_back(s);
+  s = Settings();
+  s.name = "step_second";
+  s.xgmii_ppm = 50.0;
+  s.start_time_s = 7;
+  s.step_at = 150000.0;
+  s.step = kSecond + 250 * kNs;
+  list.push_back(s);
+  s = Settings();
+  s.name = "step_back";
+  s.xgmii_ppm = -50.0;
+  s.phase = 4.4;
+  s.step_at = 150000.0;
+  s.step = -(1000 * kNs + kNs / 2);
+  list.push_back(s);
+  s = Settings();
+  s.name = "domain_reset";
+  s.xgmii_ppm = 100.0;
+  s.phase = 1.1;
+  s.domain_reset_at = 150000.0;
+  list.push_back(s);
+  s = Settings();
+  s.name = "core_reset";
+  s.xgmii_ppm = -100.0;
+  s.phase = 0.7;
+  s.start_time_s = 3;
+  s.core_reset_at = 150000.0;
+  list.push_back(s);
+  return list;
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  Verilated::commandArgs(argc, argv);
+  std::string only;
+  bool list = false;
+  for (int i = 1; i < argc; i++) {
+    if (!strcmp(argv[i], "--list")) list = true;
+    if (!strncmp(argv[i], "--test=", 7)) only = argv[i] + 7;
+  }
+  int failed = 0, passed = 0;
+  for (const Settings &s : tests()) {
+    if (list) {
+      printf("%s\n", s.name.c_str());
+      continue;
+    }
+    if (!only.empty() && only != s.name) continue;
+    Result r = run(s, true);
+    double lock = 0.0;
+    for (double t : r.lock_times) lock = std::max(lock, t);
+    bool ok = r.ok && r.worst <= kErrorTarget && lock <= kLockTarget;
+    printf("%s %s: worst error locked %.3f ns at %.1f ns, longest lock %.2f us over %zu waits\n",
+           ok ? "PASS" : "FAIL", s.name.c_str(), r.worst, r.worst_at, lock / 1000.0,
+           r.lock_times.size());
+    (ok ? passed : failed)++;
+  }
+  if (!list) printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}
