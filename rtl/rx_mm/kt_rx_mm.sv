@@ -5,25 +5,42 @@ module kt_rx_mm
 #(
     parameter int unsigned PORT = 0
 ) (
-    input logic                  core_clk,
-    input logic                  core_rst_n,
-    input logic                  xgmii_rx_clk,
-    input logic                  xgmii_rx_rst_n,
-    input logic           [63:0] xgmii_rxd,
-    input logic           [ 7:0] xgmii_rxc,
-          kt_frame_if.src        express_out,
-          kt_frame_if.src        pmac_out,
-          kt_mm_if.rx            mm
+    input  logic                  core_clk,
+    input  logic                  core_rst_n,
+    input  logic                  xgmii_rx_clk,
+    input  logic                  xgmii_rx_rst_n,
+    input  logic           [63:0] xgmii_rxd,
+    input  logic           [ 7:0] xgmii_rxc,
+           kt_frame_if.src        express_out,
+           kt_frame_if.src        pmac_out,
+           kt_mm_if.rx            mm,
+           kt_time_if.snk         time_bus,
+    output logic                  time_locked      // core domain
 );
 
   // RECEIVE DOMAIN
-  logic               write_valid;
-  logic [XGMII_W-1:0] write_data;
-  logic               write_full;
-  logic               write_ready;
-  logic               rx_local_fault;
-  logic               rx_remote_fault;
-  logic               rx_heartbeat;
+  ptp_time_t local_time;
+  logic      local_locked;
+  logic      local_uncertain;
+
+  kt_time_local rx_time (
+      .clk(xgmii_rx_clk),
+      .rst_n(xgmii_rx_rst_n),
+      .mark_toggle(time_bus.mark_toggle),
+      .mark(time_bus.mark),
+      .local_time(local_time),
+      .locked(local_locked),
+      .uncertain(local_uncertain)
+  );
+
+  logic                 write_valid;
+  logic   [XGMII_W-1:0] write_data;
+  stamp_t               write_stamp;
+  logic                 write_full;
+  logic                 write_ready;
+  logic                 rx_local_fault;
+  logic                 rx_remote_fault;
+  logic                 rx_heartbeat;
 
   kt_rx_mm_front front (
       .clk(xgmii_rx_clk),
@@ -35,45 +52,54 @@ module kt_rx_mm
       .fifo_data(write_data),
       .fifo_full(write_full),
       .fifo_ready(write_ready),
+      .fifo_stamp(write_stamp),
+      .local_time(local_time),
+      .local_uncertain(local_uncertain),
       .local_fault(rx_local_fault),
       .remote_fault(rx_remote_fault),
       .heartbeat(rx_heartbeat)
   );
 
   // CLOCK CROSSING
-  logic               read_valid;
-  logic [XGMII_W-1:0] read_data;
-  logic               read_ready;
-  logic               read_pop;
+  logic                 read_valid;
+  logic   [ FIFO_W-1:0] read_word;
+  logic   [XGMII_W-1:0] read_data;
+  stamp_t               read_stamp;
+  logic                 read_ready;
+  logic                 read_pop;
 
   kt_async_fifo #(
-      .WIDTH(XGMII_W),
+      .WIDTH(FIFO_W),
       .DEPTH(FIFO_DEPTH)
   ) rx_fifo (
       .wr_clk  (xgmii_rx_clk),
       .wr_rst_n(xgmii_rx_rst_n),
       .wr_valid(write_valid),
-      .wr_data (write_data),
+      .wr_data ({write_stamp, write_data}),
       .wr_full (write_full),
       .wr_ready(write_ready),
       .rd_clk  (core_clk),
       .rd_rst_n(core_rst_n),
       .rd_pop  (read_pop),
       .rd_valid(read_valid),
-      .rd_data (read_data),
+      .rd_data (read_word),
       .rd_ready(read_ready)
   );
 
-  logic [2:0] status_seen;  // heartbeat, remote fault, local fault
+  assign {read_stamp, read_data} = read_word;
+
+  logic [3:0] status_seen;  // lock, heartbeat, remote fault, local fault
 
   kt_sync #(
-      .WIDTH(3)
+      .WIDTH(4)
   ) status_sync (
       .clk(core_clk),
       .rst_n(core_rst_n),
-      .async_in({rx_heartbeat, rx_remote_fault, rx_local_fault}),
+      .async_in({local_locked, rx_heartbeat, rx_remote_fault, rx_local_fault}),
       .sync_out(status_seen)
   );
+
+  assign time_locked = status_seen[3];
 
   // RECEIVE CLOCK MONITOR
   localparam logic [CLOCK_TIMEOUT_W-1:0] TIMEOUT_LAST = '1;
@@ -120,6 +146,7 @@ module kt_rx_mm
 
   // CORE PIPELINE
   token_t   token;
+  logic     start_taken;
   release_t release_word;
   outcome_t outcome;
   logic     pmac_end_busy;
@@ -135,7 +162,8 @@ module kt_rx_mm
       .rx_enable(mm.rx_enable),
       .rx_clock_ok(clock_ok_q),
       .pmac_end_busy(pmac_end_busy),
-      .token(token)
+      .token(token),
+      .start_taken(start_taken)
   );
 
   kt_rx_mm_decode decode (
@@ -155,26 +183,70 @@ module kt_rx_mm
       .outcome(outcome)
   );
 
+  // STAMP PIPELINE
+  // The stamp of each start word follows its token through s1 to s4 beside the pipeline,
+  // whose stages all move every cycle. Starts can come in consecutive cycles.
+  stamp_t stamp_token_q;
+  stamp_t stamp_release_q;
+  stamp_t stamp_stage_q;
+  stamp_t stamp_outcome_q;
+  logic   start_stage_q;
+  logic   start_release;
+
+  assign start_release = release_word.valid && release_word.crc_init;
+
+  always_ff @(posedge core_clk) begin
+    if (start_taken) begin
+      stamp_token_q <= read_stamp;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (token.valid && (token.kind == TOKEN_START)) begin
+      stamp_release_q <= stamp_token_q;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (start_release) begin
+      stamp_stage_q <= stamp_release_q;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      start_stage_q <= 1'b0;
+    end else if (start_stage_q || start_release) begin
+      start_stage_q <= start_release;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (start_stage_q) begin
+      stamp_outcome_q <= stamp_stage_q;
+    end
+  end
+
   kt_rx_mm_output output_stage (
       .clk(core_clk),
       .rst_n(core_rst_n),
       .outcome(outcome),
+      .outcome_stamp(stamp_outcome_q),
       .express_valid(express_out.valid),
       .express_sof(express_out.sof),
       .express_eof(express_out.eof),
       .express_data(express_out.data),
       .express_bytes(express_out.bytes),
       .express_status(express_out.status),
+      .express_meta(express_out.meta),
       .pmac_valid(pmac_out.valid),
       .pmac_sof(pmac_out.sof),
       .pmac_eof(pmac_out.eof),
       .pmac_data(pmac_out.data),
       .pmac_bytes(pmac_out.bytes),
       .pmac_status(pmac_out.status),
+      .pmac_meta(pmac_out.meta),
       .events(mm.rx_ev)
   );
-
-  assign express_out.meta = '0;
-  assign pmac_out.meta    = '0;
 
 endmodule

@@ -2,19 +2,23 @@
 module kt_rx_mm_front
   import kt_pkg::*;
   import kt_rx_mm_pkg::*;
+  import kt_time_local_pkg::*;
 (
-    input  logic               clk,
-    input  logic               rst_n,
-    input  logic [       63:0] xgmii_rxd,
-    input  logic [        7:0] xgmii_rxc,
-    input  logic               rx_enable,     // core domain level
-    output logic               fifo_valid,
-    output logic [XGMII_W-1:0] fifo_data,     // control bits in 71:64
-    input  logic               fifo_full,
-    input  logic               fifo_ready,
-    output logic               local_fault,
-    output logic               remote_fault,
-    output logic               heartbeat
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic      [       63:0] xgmii_rxd,
+    input  logic      [        7:0] xgmii_rxc,
+    input  logic                    rx_enable,        // core domain level
+    output logic                    fifo_valid,
+    output logic      [XGMII_W-1:0] fifo_data,        // control bits in 71:64
+    input  logic                    fifo_full,
+    input  logic                    fifo_ready,
+    output stamp_t                  fifo_stamp,       // with a start word
+    input  ptp_time_t               local_time,
+    input  logic                    local_uncertain,
+    output logic                    local_fault,
+    output logic                    remote_fault,
+    output logic                    heartbeat
 );
 
   localparam logic [31:0] IDLE_DATA = {4{XGMII_IDLE}};
@@ -134,6 +138,14 @@ module kt_rx_mm_front
       dropping_q <= 1'b0;
     end
   end
+
+  // RECEIVE STAMP
+  // The word written with a start holds the SMD of the input word in the register: lane 7
+  // for a start in lane 0, lane 3 after a start in lane 4.
+  logic [OFFSET_W-1:0] smd_time;
+
+  assign smd_time   = (start_lane0 ? LANE7_TIME : LANE3_TIME) + RX_PIN_TIME;
+  assign fifo_stamp = out_start ? stamp_of(local_time, smd_time, local_uncertain) : '0;
 
   // LINK FAULT SEQUENCES
   logic [1:0] column_sequence;

@@ -6,18 +6,21 @@ module kt_rx_mm_output
     input  logic                     clk,
     input  logic                     rst_n,
     input  outcome_t                 outcome,
+    input  stamp_t                   outcome_stamp,   // with a start outcome
     output logic                     express_valid,
     output logic                     express_sof,
     output logic                     express_eof,
     output logic       [ WORD_W-1:0] express_data,
     output logic       [BYTES_W-1:0] express_bytes,
     output rx_status_e               express_status,
+    output logic       [ WORD_W-1:0] express_meta,
     output logic                     pmac_valid,
     output logic                     pmac_sof,
     output logic                     pmac_eof,
     output logic       [ WORD_W-1:0] pmac_data,
     output logic       [BYTES_W-1:0] pmac_bytes,
     output rx_status_e               pmac_status,
+    output logic       [ WORD_W-1:0] pmac_meta,
     output rx_events_t               events
 );
 
@@ -69,8 +72,17 @@ module kt_rx_mm_output
     end
   end
 
+  stamp_t express_stamp_q;
+
+  always_ff @(posedge clk) begin
+    if (express_route && outcome.start) begin
+      express_stamp_q <= outcome_stamp;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (express_emit) begin
+      express_meta   <= express_first_q ? WORD_W'(express_stamp_q) : '0;
       express_sof    <= express_first_q;
       express_eof    <= express_end;
       express_data   <= outcome.data;
@@ -230,8 +242,19 @@ module kt_rx_mm_output
     end
   end
 
+  // A discard and the next SMD-S come in one outcome, so the discarded frame's word takes
+  // the stamp held before this edge.
+  stamp_t pmac_stamp_q;
+
+  always_ff @(posedge clk) begin
+    if (pmac_route && outcome.start) begin
+      pmac_stamp_q <= outcome_stamp;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (emit) begin
+      pmac_meta   <= emit_sof ? WORD_W'(pmac_stamp_q) : '0;
       pmac_sof    <= emit_sof;
       pmac_eof    <= emit_eof;
       pmac_data   <= emit_data;

@@ -5,6 +5,8 @@ package kt_rx_mm_pkg;
   // SIZES
   localparam int unsigned FIFO_DEPTH = 16;
   localparam int unsigned XGMII_W = 72;  // 64 data and 8 control bits
+  localparam int unsigned STAMP_W = $bits(stamp_t);
+  localparam int unsigned FIFO_W = XGMII_W + STAMP_W;  // the stamp rides with a start word
   localparam int unsigned COUNT_W = 4;  // 0 to 8 octets
   localparam int unsigned TAIL_W = 4;  // 0 to 12 octets held at an mPacket end
   localparam int unsigned MPACKET_W = 11;  // mPacket octets after the delimiter, saturating

@@ -12,7 +12,8 @@ module kt_rx_mm_reader
     input  logic                 rx_enable,
     input  logic                 rx_clock_ok,
     input  logic                 pmac_end_busy,  // a pMAC mPacket end is in the check stages
-    output token_t               token
+    output token_t               token,
+    output logic                 start_taken     // the popped word is the next start token
 );
 
   logic   [63:0] head_data;
@@ -172,5 +173,7 @@ module kt_rx_mm_reader
     token       = token_q;
     token.valid = token_valid_q;
   end
+
+  assign start_taken = token_next.valid && (token_next.kind == TOKEN_START);
 
 endmodule

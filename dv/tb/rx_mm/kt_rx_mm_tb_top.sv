@@ -15,6 +15,7 @@ module kt_rx_mm_tb_top
     output logic [ WORD_W-1:0] express_data,
     output logic [BYTES_W-1:0] express_bytes,
     output logic [        2:0] express_status,
+    output logic [ WORD_W-1:0] express_meta,
     // pMAC context
     output logic               pmac_valid,
     output logic               pmac_sof,
@@ -22,6 +23,13 @@ module kt_rx_mm_tb_top
     output logic [ WORD_W-1:0] pmac_data,
     output logic [BYTES_W-1:0] pmac_bytes,
     output logic [        2:0] pmac_status,
+    output logic [ WORD_W-1:0] pmac_meta,
+    // time bus
+    input  logic               mark_toggle,
+    input  logic [  SEC_W-1:0] mark_sec,
+    input  logic [   NS_W-1:0] mark_ns,
+    input  logic [ FRAC_W-1:0] mark_frac,
+    output logic               time_locked,
     // port control
     input  logic               rx_enable,
     output logic               rx_ready,
@@ -44,6 +52,7 @@ module kt_rx_mm_tb_top
   kt_frame_if express_if ();
   kt_frame_if pmac_if ();
   kt_mm_if mm_if ();
+  kt_time_if time_if ();
 
   // CONTEXT STREAMS
   assign express_valid = express_if.valid;
@@ -52,6 +61,7 @@ module kt_rx_mm_tb_top
   assign express_data = express_if.data;
   assign express_bytes = express_if.bytes;
   assign express_status = express_if.status;
+  assign express_meta = express_if.meta;
 
   assign pmac_valid = pmac_if.valid;
   assign pmac_sof = pmac_if.sof;
@@ -59,6 +69,14 @@ module kt_rx_mm_tb_top
   assign pmac_data = pmac_if.data;
   assign pmac_bytes = pmac_if.bytes;
   assign pmac_status = pmac_if.status;
+  assign pmac_meta = pmac_if.meta;
+
+  // TIME BUS
+  // Only the marks reach the XGMII domains.
+  assign time_if.now = '0;
+  assign time_if.step = 1'b0;
+  assign time_if.mark_toggle = mark_toggle;
+  assign time_if.mark = '{sec: mark_sec, ns: mark_ns, frac: mark_frac};
 
   // PORT CONTROL
   assign mm_if.rx_enable = rx_enable;
@@ -97,7 +115,9 @@ module kt_rx_mm_tb_top
       .xgmii_rxc(xgmii_rxc),
       .express_out(express_if.src),
       .pmac_out(pmac_if.src),
-      .mm(mm_if.rx)
+      .mm(mm_if.rx),
+      .time_bus(time_if.snk),
+      .time_locked(time_locked)
   );
 
 endmodule
