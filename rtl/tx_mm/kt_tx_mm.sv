@@ -2,47 +2,58 @@
 module kt_tx_mm
   import kt_pkg::*;
   import kt_tx_mm_pkg::*;
+  import kt_time_local_pkg::*;
 #(
     // Names the instance only, every port is built alike.
     /* verilator lint_off UNUSEDPARAM */
-    parameter int unsigned PORT = 0
+    parameter int unsigned PORT = 0,
     /* verilator lint_on UNUSEDPARAM */
+    parameter int unsigned CPU_PORT = 6  // source port of frames from the CPU
 ) (
-    input  logic                 core_clk,
-    input  logic                 core_rst_n,
-    input  logic                 xgmii_tx_clk,
-    input  logic                 xgmii_tx_rst_n,
-    output logic          [63:0] xgmii_txd,
-    output logic          [ 7:0] xgmii_txc,
-           kt_cell_if.snk        emac_in,         // stream 2p
-           kt_cell_if.snk        pmac_in,         // stream 2p+1
-           kt_mm_if.tx           mm
+    input  logic                     core_clk,
+    input  logic                     core_rst_n,
+    input  logic                     xgmii_tx_clk,
+    input  logic                     xgmii_tx_rst_n,
+    output logic              [63:0] xgmii_txd,
+    output logic              [ 7:0] xgmii_txc,
+           kt_cell_if.snk            emac_in,         // stream 2p
+           kt_cell_if.snk            pmac_in,         // stream 2p+1
+           kt_mm_if.tx               mm,
+           kt_time_if.snk            time_bus,
+           kt_two_step_if.src        two_step,
+    output logic                     time_locked      // core domain
 );
 
   // CELL BUFFERS
-  logic [WORD_W-1:0] emac_data;
-  logic [WORD_W-1:0] pmac_data;
-  logic [HELD_W-1:0] emac_held;
-  logic [HELD_W-1:0] pmac_held;
-  logic              emac_head_first;
-  logic              pmac_head_first;
-  logic              emac_head_last;
-  logic              pmac_head_last;
-  logic [ LEN_W-1:0] emac_head_len;
-  logic [ LEN_W-1:0] pmac_head_len;
-  logic              emac_abort_seen;
-  logic              pmac_abort_seen;
-  logic [HELD_W-1:0] emac_aborted_frames;
-  logic [HELD_W-1:0] pmac_aborted_frames;
-  logic              emac_read;
-  logic              pmac_read;
-  logic              emac_release;
-  logic              pmac_release;
-  logic              emac_finish;
-  logic              pmac_finish;
-  logic [LANE_W-1:0] read_lane;
+  logic [        WORD_W-1:0] emac_data;
+  logic [        WORD_W-1:0] pmac_data;
+  logic [        HELD_W-1:0] emac_held;
+  logic [        HELD_W-1:0] pmac_held;
+  logic                      emac_head_first;
+  logic                      pmac_head_first;
+  logic                      emac_head_last;
+  logic                      pmac_head_last;
+  logic [         LEN_W-1:0] emac_head_len;
+  logic [         LEN_W-1:0] pmac_head_len;
+  logic                      emac_head_two_step;
+  logic                      pmac_head_two_step;
+  logic [TWO_STEP_TAG_W-1:0] emac_head_tag;
+  logic [TWO_STEP_TAG_W-1:0] pmac_head_tag;
+  logic                      emac_abort_seen;
+  logic                      pmac_abort_seen;
+  logic [        HELD_W-1:0] emac_aborted_frames;
+  logic [        HELD_W-1:0] pmac_aborted_frames;
+  logic                      emac_read;
+  logic                      pmac_read;
+  logic                      emac_release;
+  logic                      pmac_release;
+  logic                      emac_finish;
+  logic                      pmac_finish;
+  logic [        LANE_W-1:0] read_lane;
 
-  kt_tx_mm_cells u_emac_cells (
+  kt_tx_mm_cells #(
+      .CPU_PORT(CPU_PORT)
+  ) u_emac_cells (
       .clk           (core_clk),
       .rst_n         (core_rst_n),
       .cells         (emac_in),
@@ -55,11 +66,15 @@ module kt_tx_mm
       .head_first    (emac_head_first),
       .head_last     (emac_head_last),
       .head_len      (emac_head_len),
+      .head_two_step (emac_head_two_step),
+      .head_tag      (emac_head_tag),
       .abort_seen    (emac_abort_seen),
       .aborted_frames(emac_aborted_frames)
   );
 
-  kt_tx_mm_cells u_pmac_cells (
+  kt_tx_mm_cells #(
+      .CPU_PORT(CPU_PORT)
+  ) u_pmac_cells (
       .clk           (core_clk),
       .rst_n         (core_rst_n),
       .cells         (pmac_in),
@@ -72,6 +87,8 @@ module kt_tx_mm
       .head_first    (pmac_head_first),
       .head_last     (pmac_head_last),
       .head_len      (pmac_head_len),
+      .head_two_step (pmac_head_two_step),
+      .head_tag      (pmac_head_tag),
       .abort_seen    (pmac_abort_seen),
       .aborted_frames(pmac_aborted_frames)
   );
@@ -122,8 +139,57 @@ module kt_tx_mm
   // FRAMING PIPELINE
   logic               out_valid;
   logic [XGMII_W-1:0] out_word;
+  logic               out_mark;
   logic               fifo_full;
   logic               fifo_write;
+
+  // TWO-STEP TAGS
+  // The head cell of the stream is the frame's first cell while its header is issued. A
+  // verify or response header has no stream and a continuation no crc_init, so neither is
+  // stamped. The tags wait in order for their stamps; a transmit reset empties the queue
+  // and the stamp FIFO together.
+  localparam int unsigned TAG_DEPTH = 4;
+  localparam int unsigned TAG_PTR_W = $clog2(TAG_DEPTH);
+
+  logic                                          header_two_step;
+  logic [TWO_STEP_TAG_W-1:0]                     header_tag;
+  logic                                          header_mark;
+  logic                                          tag_clear;
+  logic                                          tag_pop;
+  logic [       TAG_PTR_W:0]                     tag_count_q;
+  logic [     TAG_PTR_W-1:0]                     tag_write_q;
+  logic [     TAG_PTR_W-1:0]                     tag_read_q;
+  logic [     TAG_DEPTH-1:0][TWO_STEP_TAG_W-1:0] tags_q;
+  logic                                          stamp_ready;
+
+  assign header_two_step = (beat.source == SRC_EMAC) ? emac_head_two_step :
+                           (beat.source == SRC_PMAC) ? pmac_head_two_step : 1'b0;
+  assign header_tag = (beat.source == SRC_EMAC) ? emac_head_tag : pmac_head_tag;
+  assign tag_clear = !tx_ready || !stamp_ready;
+  assign header_mark = beat_valid && advance && !tag_clear && (beat.kind == BEAT_HEADER) &&
+      beat.crc_init && header_two_step && (tag_count_q != (TAG_PTR_W + 1)'(TAG_DEPTH));
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      tag_count_q <= '0;
+      tag_write_q <= '0;
+      tag_read_q  <= '0;
+    end else if (tag_clear) begin
+      tag_count_q <= '0;
+      tag_write_q <= '0;
+      tag_read_q  <= '0;
+    end else if (header_mark || tag_pop) begin
+      tag_count_q <= tag_count_q + (TAG_PTR_W + 1)'(header_mark) - (TAG_PTR_W + 1)'(tag_pop);
+      tag_write_q <= tag_write_q + TAG_PTR_W'(header_mark);
+      tag_read_q  <= tag_read_q + TAG_PTR_W'(tag_pop);
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (header_mark) begin
+      tags_q[tag_write_q] <= header_tag;
+    end
+  end
 
   kt_tx_mm_frame u_frame (
       .clk       (core_clk),
@@ -132,10 +198,12 @@ module kt_tx_mm
       .flush     (!tx_ready),
       .beat_valid(beat_valid),
       .beat      (beat),
+      .beat_mark (header_mark),
       .emac_data (emac_data),
       .pmac_data (pmac_data),
       .out_valid (out_valid),
-      .out_word  (out_word)
+      .out_word  (out_word),
+      .out_mark  (out_mark)
   );
 
   assign advance = !out_valid || !fifo_full || !tx_ready;
@@ -146,27 +214,31 @@ module kt_tx_mm
   logic               fifo_valid;
   logic               fifo_pop;
   logic [XGMII_W-1:0] fifo_data;
+  logic               fifo_mark;
 
   kt_async_fifo #(
-      .WIDTH(XGMII_W),
+      .WIDTH(XGMII_W + 1),
       .DEPTH(FIFO_DEPTH)
   ) u_fifo (
       .wr_clk  (core_clk),
       .wr_rst_n(core_rst_n),
       .wr_valid(fifo_write),
-      .wr_data (out_word),
+      .wr_data ({out_mark, out_word}),
       .wr_full (fifo_full),
       .wr_ready(tx_ready),
       .rd_clk  (xgmii_tx_clk),
       .rd_rst_n(xgmii_tx_rst_n),
       .rd_pop  (fifo_pop),
       .rd_valid(fifo_valid),
-      .rd_data (fifo_data),
+      .rd_data ({fifo_mark, fifo_data}),
       .rd_ready(fifo_ready)
   );
 
   // TRANSMIT DOMAIN
   logic underrun_toggle;
+  logic mark_sent;
+  logic mark_dropped;
+  logic mark_lane7;
 
   kt_tx_mm_xgmii u_xgmii (
       .clk              (xgmii_tx_clk),
@@ -175,10 +247,116 @@ module kt_tx_mm
       .fifo_ready       (fifo_ready),
       .fifo_valid       (fifo_valid),
       .fifo_data        (fifo_data),
+      .fifo_mark        (fifo_mark),
       .fifo_pop         (fifo_pop),
+      .mark_sent        (mark_sent),
+      .mark_dropped     (mark_dropped),
+      .mark_lane7       (mark_lane7),
       .txd              (xgmii_txd),
       .txc              (xgmii_txc),
       .underrun_toggle  (underrun_toggle)
+  );
+
+  // TRANSMIT STAMP
+  // The word popped at an edge is on the pins after it, and the local time holds that
+  // edge's time in the next cycle, when the stamp is written. A dropped word gives a stamp
+  // without VALID, which keeps the tags paired.
+  ptp_time_t local_time;
+  logic      local_locked;
+  logic      local_uncertain;
+  logic      take_q;
+  logic      take_sent_q;
+  logic      take_lane7_q;
+  stamp_t    take_stamp;
+  logic      stamp_full;
+  logic      stamp_write_ready;
+
+  kt_time_local u_tx_time (
+      .clk        (xgmii_tx_clk),
+      .rst_n      (xgmii_tx_rst_n),
+      .mark_toggle(time_bus.mark_toggle),
+      .mark       (time_bus.mark),
+      .local_time (local_time),
+      .locked     (local_locked),
+      .uncertain  (local_uncertain)
+  );
+
+  always_ff @(posedge xgmii_tx_clk) begin
+    if (!xgmii_tx_rst_n) begin
+      take_q <= 1'b0;
+    end else if (take_q || mark_sent || mark_dropped) begin
+      take_q <= mark_sent || mark_dropped;
+    end
+  end
+
+  always_ff @(posedge xgmii_tx_clk) begin
+    if (mark_sent || mark_dropped) begin
+      take_sent_q  <= mark_sent;
+      take_lane7_q <= mark_lane7;
+    end
+  end
+
+  always_comb begin
+    take_stamp = stamp_of(local_time, (take_lane7_q ? LANE7_TIME : LANE3_TIME) + TX_PIN_TIME,
+                          local_uncertain);
+    take_stamp.valid = take_sent_q;
+  end
+
+  logic   stamp_valid;
+  stamp_t stamp_head;
+  logic   stamp_pop;
+
+  kt_async_fifo #(
+      .WIDTH($bits(stamp_t)),
+      .DEPTH(STAMP_FIFO_DEPTH)
+  ) u_stamp_fifo (
+      .wr_clk  (xgmii_tx_clk),
+      .wr_rst_n(xgmii_tx_rst_n),
+      .wr_valid(take_q && stamp_write_ready && !stamp_full),
+      .wr_data (take_stamp),
+      .wr_full (stamp_full),
+      .wr_ready(stamp_write_ready),
+      .rd_clk  (core_clk),
+      .rd_rst_n(core_rst_n),
+      .rd_pop  (stamp_pop),
+      .rd_valid(stamp_valid),
+      .rd_data (stamp_head),
+      .rd_ready(stamp_ready)
+  );
+
+  // TWO-STEP OUTPUT
+  // An entry once offered is held until taken, through a transmit reset too.
+  logic                        offer_q;
+  logic   [TWO_STEP_TAG_W-1:0] offer_tag_q;
+  stamp_t                      offer_stamp_q;
+
+  assign tag_pop = stamp_valid && !tag_clear && (tag_count_q != '0) && (!offer_q || two_step.ready);
+  assign stamp_pop = tag_pop;
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      offer_q <= 1'b0;
+    end else if (tag_pop || (offer_q && two_step.ready)) begin
+      offer_q <= tag_pop;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (tag_pop) begin
+      offer_tag_q   <= tags_q[tag_read_q];
+      offer_stamp_q <= stamp_head;
+    end
+  end
+
+  assign two_step.valid = offer_q;
+  assign two_step.tag   = offer_tag_q;
+  assign two_step.stamp = offer_stamp_q;
+
+  kt_sync u_locked_sync (
+      .clk     (core_clk),
+      .rst_n   (core_rst_n),
+      .async_in(local_locked),
+      .sync_out(time_locked)
   );
 
   // UNDERRUN EVENT

@@ -2,21 +2,25 @@
 module kt_tx_mm_cells
   import kt_pkg::*;
   import kt_tx_mm_pkg::*;
-(
-    input  logic                       clk,
-    input  logic                       rst_n,
-           kt_cell_if.snk              cells,
-    input  logic                       read,           // one word of the head cell
-    input  logic          [LANE_W-1:0] read_lane,
-    output logic          [WORD_W-1:0] read_data,      // one cycle after read
-    input  logic                       release_cell,   // head cell finished with
-    input  logic                       finish,         // the frame in progress ended
-    output logic          [HELD_W-1:0] held,
-    output logic                       head_first,
-    output logic                       head_last,
-    output logic          [ LEN_W-1:0] head_len,
-    output logic                       abort_seen,     // an abort beat arrived last cycle
-    output logic          [HELD_W-1:0] aborted_frames  // with abort_seen: frames discarded
+#(
+    parameter int unsigned CPU_PORT = 6
+) (
+    input  logic                               clk,
+    input  logic                               rst_n,
+           kt_cell_if.snk                      cells,
+    input  logic                               read,           // one word of the head cell
+    input  logic          [        LANE_W-1:0] read_lane,
+    output logic          [        WORD_W-1:0] read_data,      // one cycle after read
+    input  logic                               release_cell,   // head cell finished with
+    input  logic                               finish,         // the frame in progress ended
+    output logic          [        HELD_W-1:0] held,
+    output logic                               head_first,
+    output logic                               head_last,
+    output logic          [         LEN_W-1:0] head_len,
+    output logic                               head_two_step,  // CPU frame that asks for a stamp
+    output logic          [TWO_STEP_TAG_W-1:0] head_tag,
+    output logic                               abort_seen,     // an abort beat arrived last cycle
+    output logic          [        HELD_W-1:0] aborted_frames  // with abort_seen: frames discarded
 );
 
   localparam int unsigned SLOTS = TX_CELL_CREDITS;
@@ -85,9 +89,31 @@ module kt_tx_mm_cells
     end
   end
 
-  assign head_first = first_q[read_slot_q];
-  assign head_last  = last_q[read_slot_q];
-  assign head_len   = len_q[read_slot_q];
+  // Two-step request of a frame from the CPU port, from its control beat
+  logic [SLOTS-1:0]                     two_step_q;
+  logic [SLOTS-1:0][TWO_STEP_TAG_W-1:0] tag_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      two_step_q <= '0;
+    end else if (write) begin
+      two_step_q[write_slot_q] <= cells.first && (cells.src_port == PORT_W'(CPU_PORT)) &&
+          cells.meta[CTL_TWO_STEP_BIT];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write && cells.first) begin
+      tag_q[write_slot_q] <= cells.meta[CTL_TAG_LSB+:TWO_STEP_TAG_W];
+    end
+  end
+
+  assign head_two_step = two_step_q[read_slot_q];
+  assign head_tag      = tag_q[read_slot_q];
+
+  assign head_first    = first_q[read_slot_q];
+  assign head_last     = last_q[read_slot_q];
+  assign head_len      = len_q[read_slot_q];
 
   // RING POINTERS
   always_ff @(posedge clk) begin

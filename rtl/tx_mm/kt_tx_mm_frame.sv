@@ -9,10 +9,12 @@ module kt_tx_mm_frame
     input  logic                flush,       // transmit side not ready: drop everything
     input  logic                beat_valid,
     input  beat_t               beat,
+    input  logic                beat_mark,   // header of a frame to be stamped
     input  logic  [ WORD_W-1:0] emac_data,   // stream read data, one cycle after the beat
     input  logic  [ WORD_W-1:0] pmac_data,
     output logic                out_valid,
-    output logic  [XGMII_W-1:0] out_word     // control bits 71:64, lane 0 in bits 7:0
+    output logic  [XGMII_W-1:0] out_word,    // control bits 71:64, lane 0 in bits 7:0
+    output logic                out_mark     // the word holds the SMD of a stamped frame
 );
 
   localparam int unsigned OCTET_W = 9;  // control bit above the octet
@@ -70,11 +72,15 @@ module kt_tx_mm_frame
     end
   end
 
+  logic p1_mark;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       p1_beat <= '0;
+      p1_mark <= 1'b0;
     end else if (advance && beat_valid) begin
       p1_beat <= beat;
+      p1_mark <= beat_mark;
     end
   end
 
@@ -113,13 +119,17 @@ module kt_tx_mm_frame
     end
   end
 
+  logic p2_mark;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       p2_beat <= '0;
       p2_data <= '0;
+      p2_mark <= 1'b0;
     end else if (advance && p1_valid) begin
       p2_beat <= p1_beat;
       p2_data <= p1_shifted;
+      p2_mark <= p1_mark;
     end
   end
 
@@ -179,6 +189,11 @@ module kt_tx_mm_frame
     endcase
   end
 
+  // The SMD octet of a stamped header carries a mark through the packer.
+  logic [WORD_BYTES-1:0] p2_marks;
+
+  assign p2_marks = {p2_mark && (p2_beat.kind == BEAT_HEADER), {(WORD_BYTES - 1) {1'b0}}};
+
   // STAGE 3: PACKING
   logic                                   p3_valid;
   chunk_t                                 p3_chunk;
@@ -199,13 +214,32 @@ module kt_tx_mm_frame
     end
   end
 
+  logic [  WORD_BYTES-1:0] p3_marks;
+  logic [  WORD_BYTES-1:0] stage_marks_q;
+  logic [2*WORD_BYTES-1:0] joined_marks;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       p3_chunk <= '0;
       p3_count <= '0;
+      p3_marks <= '0;
     end else if (advance && p2_valid) begin
       p3_chunk <= p2_chunk;
       p3_count <= p2_beat.count;
+      p3_marks <= p2_marks;
+    end
+  end
+
+  assign joined_marks = {{WORD_BYTES{1'b0}}, stage_marks_q} |
+                        ({{WORD_BYTES{1'b0}}, p3_marks} << fill_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_marks_q <= '0;
+    end else if (flush) begin
+      stage_marks_q <= '0;
+    end else if (advance && p3_valid) begin
+      stage_marks_q <= emit ? joined_marks[2*WORD_BYTES-1:WORD_BYTES] : joined_marks[WORD_BYTES-1:0];
     end
   end
 
@@ -236,6 +270,14 @@ module kt_tx_mm_frame
       out_valid <= 1'b0;
     end else if (advance) begin
       out_valid <= emit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_mark <= 1'b0;
+    end else if (advance && emit) begin
+      out_mark <= |joined_marks[WORD_BYTES-1:0];
     end
   end
 

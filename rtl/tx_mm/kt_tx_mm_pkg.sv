@@ -4,6 +4,7 @@ package kt_tx_mm_pkg;
 
   // SIZES
   localparam int unsigned FIFO_DEPTH = 8;
+  localparam int unsigned STAMP_FIFO_DEPTH = 8;  // two-step stamps to the core
   localparam int unsigned XGMII_W = 72;  // 64 data and 8 control bits
   localparam int unsigned POS_W = 11;  // octet position in a frame
   localparam int unsigned WORD_INDEX_W = 8;  // word position in a frame

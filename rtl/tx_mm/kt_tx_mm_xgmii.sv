@@ -9,7 +9,11 @@ module kt_tx_mm_xgmii
     input  logic               fifo_ready,
     input  logic               fifo_valid,
     input  logic [XGMII_W-1:0] fifo_data,
+    input  logic               fifo_mark,          // the word holds the SMD of a stamped frame
     output logic               fifo_pop,
+    output logic               mark_sent,          // that word goes onto the pins at this edge
+    output logic               mark_dropped,       // that word is dropped after an underrun
+    output logic               mark_lane7,         // with mark_sent: SMD in lane 7, else lane 3
     output logic [ WORD_W-1:0] txd,
     output logic [        7:0] txc,
     output logic               underrun_toggle
@@ -104,6 +108,13 @@ module kt_tx_mm_xgmii
       next_txc  = FAULT_CTRL;
     end
   end
+
+  // STAMP REQUESTS
+  // A marked word always leaves with one of the two pulses, so the core's tag queue stays
+  // in step.
+  assign mark_sent    = fifo_pop && fifo_mark && (next_kind == OUT_DATA);
+  assign mark_dropped = fifo_pop && fifo_mark && (next_kind != OUT_DATA);
+  assign mark_lane7   = word_ctrl[0] && (word_data[7:0] == XGMII_START);
 
   // OUTPUT REGISTER
   // Loaded for every FIFO word and otherwise only when the filler changes.

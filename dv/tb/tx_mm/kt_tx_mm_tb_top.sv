@@ -1,57 +1,87 @@
 // Flat-port wrapper of the transmit MAC Merge for the C++ testbench.
 module kt_tx_mm_tb_top
   import kt_pkg::*;
-(
-    input  logic                    core_clk,
-    input  logic                    core_rst_n,
-    input  logic                    xgmii_tx_clk,
-    input  logic                    xgmii_tx_rst_n,
-    output logic [            63:0] xgmii_txd,
-    output logic [             7:0] xgmii_txc,
+#(
+    parameter int unsigned TB_CPU_PORT = 6
+) (
+    input  logic                      core_clk,
+    input  logic                      core_rst_n,
+    input  logic                      xgmii_tx_clk,
+    input  logic                      xgmii_tx_rst_n,
+    output logic [              63:0] xgmii_txd,
+    output logic [               7:0] xgmii_txc,
     // eMAC stream
-    input  logic                    emac_valid,
-    input  logic                    emac_abort,
-    input  logic                    emac_first,
-    input  logic                    emac_last,
-    input  logic [CELL_BYTES_W-1:0] emac_bytes,
-    input  logic [       LEN_W-1:0] emac_frame_len,
-    input  logic [      CELL_W-1:0] emac_data,
-    output logic                    emac_credit,
-    output logic                    emac_done,
+    input  logic                      emac_valid,
+    input  logic                      emac_abort,
+    input  logic                      emac_first,
+    input  logic                      emac_last,
+    input  logic [  CELL_BYTES_W-1:0] emac_bytes,
+    input  logic [         LEN_W-1:0] emac_frame_len,
+    input  logic [        PORT_W-1:0] emac_src_port,
+    input  logic [        WORD_W-1:0] emac_meta,
+    input  logic [        CELL_W-1:0] emac_data,
+    output logic                      emac_credit,
+    output logic                      emac_done,
     // pMAC stream
-    input  logic                    pmac_valid,
-    input  logic                    pmac_abort,
-    input  logic                    pmac_first,
-    input  logic                    pmac_last,
-    input  logic [CELL_BYTES_W-1:0] pmac_bytes,
-    input  logic [       LEN_W-1:0] pmac_frame_len,
-    input  logic [      CELL_W-1:0] pmac_data,
-    output logic                    pmac_credit,
-    output logic                    pmac_done,
+    input  logic                      pmac_valid,
+    input  logic                      pmac_abort,
+    input  logic                      pmac_first,
+    input  logic                      pmac_last,
+    input  logic [  CELL_BYTES_W-1:0] pmac_bytes,
+    input  logic [         LEN_W-1:0] pmac_frame_len,
+    input  logic [        PORT_W-1:0] pmac_src_port,
+    input  logic [        WORD_W-1:0] pmac_meta,
+    input  logic [        CELL_W-1:0] pmac_data,
+    output logic                      pmac_credit,
+    output logic                      pmac_done,
     // port control
-    input  logic                    tx_enable,
-    input  logic                    preempt_active,
-    input  logic [             1:0] add_frag_size,
-    input  logic                    verify_req,
-    input  logic                    response_req,
-    input  logic                    send_remote_fault,
-    input  logic                    hold,
-    output logic                    tx_ready,
+    input  logic                      tx_enable,
+    input  logic                      preempt_active,
+    input  logic [               1:0] add_frag_size,
+    input  logic                      verify_req,
+    input  logic                      response_req,
+    input  logic                      send_remote_fault,
+    input  logic                      hold,
+    output logic                      tx_ready,
     // events
-    output logic                    ev_frame_end,
-    output logic                    ev_express,
-    output logic [       LEN_W-1:0] ev_octets,
-    output logic                    ev_fragment,
-    output logic                    ev_hold,
-    output logic                    ev_verify_sent,
-    output logic                    ev_response_sent,
-    output logic                    ev_underrun,
-    output logic                    ev_aborted
+    output logic                      ev_frame_end,
+    output logic                      ev_express,
+    output logic [         LEN_W-1:0] ev_octets,
+    output logic                      ev_fragment,
+    output logic                      ev_hold,
+    output logic                      ev_verify_sent,
+    output logic                      ev_response_sent,
+    output logic                      ev_underrun,
+    output logic                      ev_aborted,
+    // time bus and two-step stamps
+    input  logic                      mark_toggle,
+    input  logic [         SEC_W-1:0] mark_sec,
+    input  logic [          NS_W-1:0] mark_ns,
+    input  logic [        FRAC_W-1:0] mark_frac,
+    output logic                      time_locked,
+    output logic                      two_step_valid,
+    output logic [TWO_STEP_TAG_W-1:0] two_step_tag,
+    output logic [              63:0] two_step_stamp,
+    input  logic                      two_step_ready
 );
 
   kt_cell_if emac_if ();
   kt_cell_if pmac_if ();
   kt_mm_if mm_if ();
+  kt_time_if time_if ();
+  kt_two_step_if two_step_if ();
+
+  // TIME BUS
+  // Only the marks reach the XGMII domains.
+  assign time_if.now = '0;
+  assign time_if.step = 1'b0;
+  assign time_if.mark_toggle = mark_toggle;
+  assign time_if.mark = '{sec: mark_sec, ns: mark_ns, frac: mark_frac};
+
+  assign two_step_valid = two_step_if.valid;
+  assign two_step_tag = two_step_if.tag;
+  assign two_step_stamp = two_step_if.stamp;
+  assign two_step_if.ready = two_step_ready;
 
   // CELL STREAMS
   assign emac_if.valid = emac_valid;
@@ -60,7 +90,8 @@ module kt_tx_mm_tb_top
   assign emac_if.last = emac_last;
   assign emac_if.bytes = emac_bytes;
   assign emac_if.frame_len = emac_frame_len;
-  assign emac_if.src_port = '0;
+  assign emac_if.src_port = emac_src_port;
+  assign emac_if.meta = emac_meta;
   assign emac_if.tclass = '0;
   assign emac_if.reason = RSN_FORWARD;
   assign emac_if.data = emac_data;
@@ -73,7 +104,8 @@ module kt_tx_mm_tb_top
   assign pmac_if.last = pmac_last;
   assign pmac_if.bytes = pmac_bytes;
   assign pmac_if.frame_len = pmac_frame_len;
-  assign pmac_if.src_port = '0;
+  assign pmac_if.src_port = pmac_src_port;
+  assign pmac_if.meta = pmac_meta;
   assign pmac_if.tclass = '0;
   assign pmac_if.reason = RSN_FORWARD;
   assign pmac_if.data = pmac_data;
@@ -103,7 +135,8 @@ module kt_tx_mm_tb_top
 
   // UNIT
   kt_tx_mm #(
-      .PORT(0)
+      .PORT(0),
+      .CPU_PORT(TB_CPU_PORT)
   ) dut (
       .core_clk(core_clk),
       .core_rst_n(core_rst_n),
@@ -113,7 +146,10 @@ module kt_tx_mm_tb_top
       .xgmii_txc(xgmii_txc),
       .emac_in(emac_if.snk),
       .pmac_in(pmac_if.snk),
-      .mm(mm_if.tx)
+      .mm(mm_if.tx),
+      .time_bus(time_if.snk),
+      .two_step(two_step_if.src),
+      .time_locked(time_locked)
   );
 
 endmodule
