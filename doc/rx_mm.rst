@@ -56,9 +56,17 @@ Ports
      - core
      - ``rx_enable`` in; ``rx_ev``, ``rx_ready``, ``rx_clock_ok``, ``local_fault`` and
        ``remote_fault`` out.
+   * - ``time_bus``
+     - ``kt_time_if.snk``
+     - core
+     - Only ``mark_toggle`` and ``mark`` are used, by the receive domain's local time.
+   * - ``time_locked``
+     - out
+     - core
+     - The receive domain's local time is locked, after a two-stage synchronizer.
 
-``meta`` of both streams is driven to zero. ``status`` is ``RX_GOOD`` on every word that
-is not an ``eof`` word.
+``meta`` of both streams carries the frame's stamp (``stamp_t``) on the ``sof`` word and
+zero on other words. ``status`` is ``RX_GOOD`` on every word that is not an ``eof`` word.
 
 Receive front end
 -----------------
@@ -87,6 +95,23 @@ a code error. The checker asserts that this never happens.
 While ``mm.rx_enable`` is low (after a two-stage synchronizer) the front end is parked:
 the input register holds, nothing is written, the fault detector is cleared and the
 heartbeat stops.
+
+Receive stamps
+~~~~~~~~~~~~~~
+
+A ``kt_time_local`` on the receive clock (``doc/time_local.rst``) gives the time of the
+edge that loaded the input register. The word written with a start holds the SMD of the
+word in the input register: lane 7 for /S/ in lane 0, lane 3 for /S/ in lane 4 of the word
+before. The front end adds that lane's octet time and ``RX_PIN_TIME`` and writes the
+truncated stamp, with ``UNCERTAIN`` while the loop is not locked, beside the start word.
+We widened the FIFO by the 64 stamp bits (16 x 136 bits) rather than add a side FIFO, so
+the stamp cannot part from its word at a reset of either side. Other words carry zero.
+
+In the core the stamp of the popped start word follows its token through s1 to s4 in four
+registers beside the pipeline, whose stages all move every cycle, and is held per context
+at the outcome that starts a frame (SMD-E, or SMD-S for the pMAC context). The output
+stage puts it on ``meta`` with the frame's ``sof`` word. A continuation has no stamp of its
+own, and verify and response mPackets start no frame.
 
 Link fault sequences
 ~~~~~~~~~~~~~~~~~~~~
@@ -468,6 +493,26 @@ octets not yet sent (0 to 7). A frame whose ``sof`` has not been sent yet gets `
 leaves more than 8 octets to send, the ``eof`` word follows one cycle after the last full
 word. Words of one frame may be
 separated by idle cycles, while express frames pass between its fragments.
+
+Runt filter
+-----------
+
+The top places a ``kt_rx_mm_runt_filter`` on each of the two context streams of every port,
+between ``kt_rx_mm`` and its consumers (the classifier and the buffer manager). It holds
+the words of a frame until 64 octets have come in or the frame has ended. A frame that ends
+with fewer than 60 stored octets (a runt, or any error before that length) is then dropped
+whole and never starts on the context. Every other frame leaves one cycle behind its input
+once it is released, so a frame of 64 octets or more is delayed by at most its first eight
+words and its end by one cycle. Port control still counts every frame from the events of
+``kt_rx_mm``, so the dropped frames appear in the MAC counters as before, but not in the
+buffer manager's drop counters.
+
+Without the filter, back-to-back runts offer frame starts as fast as one every 2.3 core
+cycles on each port, far more than the one decision per cycle of the classifier. With it,
+two starts on one port's contexts are at least 74 octet times apart (60 stored octets,
+FCS, preamble, SMD, /T/ and one idle), which is 21 core cycles. The filter's word FIFO holds
+16 words. While a frame waits for its fate, only its own words wait behind the frames
+already released, which leave at one word per cycle, so at most 9 words are held.
 
 Verify and response
 -------------------

@@ -52,6 +52,22 @@ Ports
      - ``tx_enable``, ``preempt_active``, ``add_frag_size``, ``verify_req``,
        ``response_req``, ``send_remote_fault`` and ``hold`` in, ``tx_ev`` and
        ``tx_ready`` out.
+   * - ``CPU_PORT``
+     - parameter
+     -
+     - Source port number of frames from the CPU (``NUM_PORTS``).
+   * - ``time_bus``
+     - ``kt_time_if.snk``
+     - core
+     - Only ``mark_toggle`` and ``mark`` are used, by the transmit domain's local time.
+   * - ``two_step``
+     - ``kt_two_step_if.src``
+     - core
+     - Tag and stamp of each two-step frame, in the order the frames left.
+   * - ``time_locked``
+     - out
+     - core
+     - The transmit domain's local time is locked, after a two-stage synchronizer.
 
 Cell streams
 ------------
@@ -245,6 +261,30 @@ If the FIFO is empty inside an mPacket, the front end sends /E/ in lane 0, /T/ i
 and idle in lanes 2 to 7. It then drops FIFO words up to the next word that holds /S/, and
 the core sees one ``tx_ev.underrun`` pulse. An underrun needs a stream that does not
 deliver its next cell in time, and the checker treats it as an error.
+
+Transmit stamps
+---------------
+
+A frame is stamped when its first cell has ``src_port`` equal to ``CPU_PORT`` and its
+control beat (``meta`` with ``first``) has ``CTL_TWO_STEP_BIT`` set. Each cell buffer keeps
+the request and the tag (``CTL_TAG_LSB`` and up) of its first cells. When the controller
+issues the header of an SMD-E or SMD-S mPacket, the head cell of its stream is the frame's
+first cell. A requested header pushes the tag into a queue of four and marks the SMD octet,
+and the mark follows that octet through the packer into a 73rd bit of the transmit FIFO.
+Continuations, verify and response mPackets are never marked. A header that finds the tag
+queue full is not marked and its frame gets no stamp.
+
+The front end pops the marked word at the edge that puts it on ``xgmii_txd``. In the next
+cycle the transmit domain's ``kt_time_local`` holds that edge's time, and the stamp (lane 7
+for /S/ in lane 0, else lane 3, plus ``TX_PIN_TIME``) is written into an 8-entry
+``kt_async_fifo`` to the core. A marked word dropped after an underrun gives a stamp without
+``VALID``, so every tag gets exactly one stamp. The core pops a stamp with the oldest tag
+into a register that offers both on ``two_step`` until ``ready``.
+
+While ``tx_ready`` or the stamp FIFO's ``rd_ready`` is low, the tag queue is emptied and
+nothing is popped. Both fall at a transmit reset and the FIFO handshakes clear the marked
+words and the stamps in flight, so the tags stay paired and such frames give no entry. An
+entry already offered is held through the reset.
 
 Events
 ------
