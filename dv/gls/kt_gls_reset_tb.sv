@@ -104,6 +104,28 @@ module kt_gls_reset_tb;
       .irq              (irq)
   );
 
+  // HANDSHAKE FLOP STARTS
+  // The FIFO handshake flops are not reset. In hardware each powers up as 0 or 1 and the
+  // handshake settles from either, but from X a four-state simulation never resolves them.
+  // So each takes its bit of the seed's start values at its first clock edge, and every other
+  // flop starts unknown.
+`ifdef KT_NETLIST
+`include "kt_gls_reset_starts.svh"
+
+  int unsigned start_seed;
+
+  initial begin
+    if (!$value$plusargs("start_seed=%d", start_seed) || start_seed < 1 ||
+        start_seed > START_SEEDS) begin
+      $fatal(1, "RESET X CHECK FAILED: +start_seed=1 to %0d is needed", START_SEEDS);
+    end
+    start_bits = STARTS[start_seed-1];
+    $display("start seed %0d: %0d handshake flops of %0d FIFOs, %0d of them at 1", start_seed,
+             HANDSHAKE_FLOPS, HANDSHAKE_FIFOS, $countones(start_bits));
+    start_handshake_flops();
+  end
+`endif
+
   // CHECKS
   // Outputs are sampled at the falling edge of their own clock, half a cycle after the
   // rising edge that sets them.
