@@ -1,19 +1,33 @@
 # Gate-level checks of the smallest build, gatesyn's netlist in Poppy (outside CI).
 
-GLS_DIR := $(BUILD)/gls
 GLS_PORTS := 2
 GLS_CELLS := 4096
-GLS_PARAMS := NUM_PORTS=$(GLS_PORTS) NUM_CELLS=$(GLS_CELLS)
+GLS_PARAMS = NUM_PORTS=$(GLS_PORTS) NUM_CELLS=$(GLS_CELLS)
+GLS_DIR = $(BUILD)/gls/p$(GLS_PORTS)_c$(GLS_CELLS)
 GLS_THREADS ?= $(SYNTH_THREADS)
 GLS_TEST ?= smoke
-GLS_NETLIST := $(GLS_DIR)/syn/kt_switch.v
+GLS_NETLIST = $(GLS_DIR)/syn/kt_switch.v
 GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-GLS_MACRO_MODELS := $(wildcard rtl/common/macros/*.sv)
-GLS_RESET_TB := dv/gls/kt_gls_reset_tb.sv
-
 GLS_CELL_MODELS = $(wildcard $(GLS_CELL_DIR)/asap7sc7p5t_*_RVT_*.v) $(GLS_CELL_DIR)/empty.v
 
-.PHONY: gls gls-synth gls-top gls-reset
+# The sources of one commit (GLS_COMMIT, the last one by default), never the edits in the
+# work tree, so that the netlist and its testbenches always match.
+GLS_COMMIT ?= HEAD
+GLS_TREE = $(abspath $(GLS_DIR)/src/tree)
+GLS_STAMP = $(GLS_DIR)/src/commit
+GLS_MACRO_MODELS = $(GLS_TREE)/rtl/common/macros/*.sv
+GLS_TOP_INCLUDES = $(addprefix -I$(GLS_TREE)/,dv/tb/top dv/model/switch dv/model/mm dv/model/common \
+	include)
+GLS_TOP_SOURCES = $(GLS_TREE)/dv/tb/top/*.cpp $(GLS_TREE)/dv/model/switch/*.cpp \
+	$$(ls $(GLS_TREE)/dv/model/mm/*.cpp $(GLS_TREE)/dv/model/common/*.cpp | grep -v '_test\.cpp$$')
+
+# Reset from X: the handshake flops of the clock-crossing FIFOs start from 0 or 1 as in
+# hardware, drawn from each seed; every other flop starts unknown.
+GLS_RESET_SEEDS := 1 2 3 4 5 6 7 8
+GLS_RESET_TB = $(GLS_TREE)/dv/gls/kt_gls_reset_tb.sv
+GLS_RESET_STARTS = $(GLS_DIR)/reset/kt_gls_reset_starts.svh
+
+.PHONY: gls gls-synth gls-top gls-reset gls-source
 
 gls:
 	@failed=0; \
@@ -26,46 +40,79 @@ gls:
 	done; \
 	test $$failed -eq 0
 
+# The stamp changes only when the commit does, so an unchanged commit rebuilds nothing.
+gls-source:
+	mkdir -p $(GLS_DIR)/src
+	commit=$$(git rev-parse $(GLS_COMMIT)); \
+	if [ "$$(cat $(GLS_STAMP) 2> /dev/null)" != "$$commit" ]; then \
+		rm -rf $(GLS_TREE) && mkdir -p $(GLS_TREE) && \
+		git archive $$commit rtl syn dv include | tar -x -C $(GLS_TREE) && \
+		echo $$commit > $(GLS_STAMP); \
+	fi
+
+$(GLS_STAMP): gls-source
+
 gls-synth: $(GLS_NETLIST)
 
 # The synthesis script of make synth, at the smallest size.
-$(GLS_NETLIST): $(shell cat $(SYNTH_FILELIST)) $(SYNTH_SDC) tools/synth.tcl tools/synth_units.tcl
+$(GLS_NETLIST): $(GLS_STAMP) tools/synth.tcl tools/synth_units.tcl
+	rm -rf $(GLS_DIR)/syn
 	mkdir -p $(GLS_DIR)/syn
-	SYN_TOP=kt_switch SYN_FILELIST=$(SYNTH_FILELIST) SYN_SDC=$(SYNTH_SDC) \
-		SYN_PARAMS="$(GLS_PARAMS)" SYN_OUT=$(GLS_DIR)/syn SYN_UNITS="$(SYNTH_UNITS)" \
+	cd $(GLS_TREE) && SYN_TOP=kt_switch SYN_FILELIST=$(SYNTH_FILELIST) SYN_SDC=$(SYNTH_SDC) \
+		SYN_PARAMS="$(GLS_PARAMS)" SYN_OUT=$(abspath $(GLS_DIR)/syn) SYN_UNITS="$(SYNTH_UNITS)" \
 		SYN_THREADS=$(GLS_THREADS) SYN_EFFORT=$(SYNTH_EFFORT) \
-		gatesyn tools/synth.tcl > $(GLS_DIR)/syn/synth.log 2>&1 || \
+		gatesyn $(CURDIR)/tools/synth.tcl > $(abspath $(GLS_DIR)/syn/synth.log) 2>&1 || \
 		{ tail -20 $(GLS_DIR)/syn/synth.log; exit 1; }
 	cat $(GLS_DIR)/syn/units.txt
 
 # Bound checkers name RTL signals, so the netlist builds run without them.
-$(GLS_DIR)/top/kt_tb: $(GLS_NETLIST) $(GLS_MACRO_MODELS) $(TOP_TB_SOURCES) $(TOP_MODEL_SOURCES) \
-		$(TOP_HEADERS)
+$(GLS_DIR)/top/kt_tb: $(GLS_NETLIST)
+	rm -rf $(GLS_DIR)/top
 	mkdir -p $(GLS_DIR)/top
 	$(VERILATE) $(VERILATE_FLAGS) --cc --exe --build --top-module kt_switch \
 		-Wno-lint -Wno-style -Mdir $(GLS_DIR)/top/obj -o ../kt_tb \
-		$(GLS_CELL_MODELS) $(GLS_MACRO_MODELS) $(GLS_NETLIST) \
-		$(addprefix $(CURDIR)/,$(TOP_TB_SOURCES) $(TOP_MODEL_SOURCES)) \
-		-CFLAGS "-std=c++17 $(TOP_INCLUDES) -DKT_NUM_PORTS=$(GLS_PORTS) \
+		$(GLS_CELL_MODELS) $(GLS_MACRO_MODELS) $(GLS_NETLIST) $(GLS_TOP_SOURCES) \
+		-CFLAGS "-std=c++17 $(GLS_TOP_INCLUDES) -DKT_NUM_PORTS=$(GLS_PORTS) \
 		-DKT_NUM_CELLS=$(GLS_CELLS) -O1" -LDFLAGS -lz > $(GLS_DIR)/top/build.log 2>&1 || \
 		{ grep -m 30 -E 'Error|error' $(GLS_DIR)/top/build.log; exit 1; }
 
 gls-top: $(GLS_DIR)/top/kt_tb
 	mkdir -p $(GLS_DIR)/top/run
+	rm -rf $(GLS_DIR)/top/run/$(GLS_TEST)
 	/usr/bin/time -f "gls-top: %e s" $(GLS_DIR)/top/kt_tb --test $(GLS_TEST) --seed 1 \
-		--cases $(TOP_CASES) --out $(GLS_DIR)/top/run/$(GLS_TEST) \
+		--cases $(GLS_TREE)/dv/tests/cases --out $(GLS_DIR)/top/run/$(GLS_TEST) \
 		> $(GLS_DIR)/top/run/$(GLS_TEST).log 2>&1 || \
 		{ tail -20 $(GLS_DIR)/top/run/$(GLS_TEST).log; exit 1; }
-	dv/scripts/check_pcap.sh $(GLS_DIR)/top/run/$(GLS_TEST) >> $(GLS_DIR)/top/run/$(GLS_TEST).log 2>&1
-	grep -E '^(smoke|express latency|cpu port)' $(GLS_DIR)/top/run/$(GLS_TEST).log || true
+	$(GLS_TREE)/dv/scripts/check_pcap.sh $(GLS_DIR)/top/run/$(GLS_TEST) \
+		>> $(GLS_DIR)/top/run/$(GLS_TEST).log 2>&1 || \
+		{ tail -20 $(GLS_DIR)/top/run/$(GLS_TEST).log; exit 1; }
+	grep -E '^(smoke|express latency|cpu port|host registers|port registers)|frames decoded|gls-top:' \
+		$(GLS_DIR)/top/run/$(GLS_TEST).log
 	@echo "PASS: $@"
 
-# Four states from time 0: no -initreg, no --x-initial, so every flop and macro word is X.
-gls-reset: $(GLS_NETLIST) $(GLS_MACRO_MODELS) $(GLS_RESET_TB)
+# The handshake flops are found in the netlist by their RTL names, one set per FIFO.
+$(GLS_RESET_STARTS): $(GLS_NETLIST)
 	mkdir -p $(GLS_DIR)/reset
-	poppy sim -nospecify -DKT_NETLIST --top kt_gls_reset_tb --cache $(GLS_DIR)/reset/cache \
-		$(GLS_CELL_MODELS) $(GLS_MACRO_MODELS) $(GLS_NETLIST) $(GLS_RESET_TB) \
-		> $(GLS_DIR)/reset/run.log 2>&1 || { grep -E 'MISS|FAIL|rror' $(GLS_DIR)/reset/run.log | head -30; exit 1; }
-	grep -q '^RESET X CHECK PASSED' $(GLS_DIR)/reset/run.log
-	grep '^RESET X CHECK' $(GLS_DIR)/reset/run.log
+	python3 $(GLS_TREE)/dv/gls/handshake_flops.py --netlist $(GLS_NETLIST) \
+		--fifo-source $(GLS_TREE)/rtl/common/kt_async_fifo.sv --top-instance u_switch \
+		--fifos $$((2 * $(GLS_PORTS))) --seeds $(words $(GLS_RESET_SEEDS)) -o $@
+
+# Four states from time 0: no -initreg, no --x-initial, so every flop and macro word is X
+# but for the handshake flops that the starts file sets. One run per seed.
+gls-reset: $(GLS_NETLIST) $(GLS_RESET_STARTS)
+	mkdir -p $(GLS_DIR)/reset
+	@failed=0; \
+	for seed in $(GLS_RESET_SEEDS); do \
+		log=$(GLS_DIR)/reset/seed$$seed.log; \
+		poppy sim -nospecify -DKT_NETLIST --top kt_gls_reset_tb +start_seed=$$seed \
+			-I$(dir $(GLS_RESET_STARTS)) --cache $(GLS_DIR)/reset/cache \
+			$(GLS_CELL_MODELS) $(GLS_MACRO_MODELS) $(GLS_NETLIST) $(GLS_RESET_TB) \
+			> $$log 2>&1 || true; \
+		if grep -q '^RESET X CHECK PASSED' $$log; then \
+			echo "seed $$seed: $$(grep '^RESET X CHECK' $$log)"; \
+		else \
+			echo "seed $$seed: FAILED"; grep -m 20 -E 'MISS|FAIL|rror' $$log; failed=$$((failed + 1)); \
+		fi; \
+	done; \
+	test $$failed -eq 0
 	@echo "PASS: $@"
