@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <cmath>
 #include <cstdint>
 #include <cstdio>
 #include <cstring>
@@ -21,6 +22,13 @@ namespace {
 
 constexpr unsigned RESET_CYCLES = 10;
 constexpr uint64_t QUIET_CORE_CYCLES = 400;
+
+// Core time model: the reset increment at every core edge out of reset, a mark every 97
+// edges carrying the time of two edges before. A stamp must match the model to 0.8 ns.
+constexpr double CORE_INC_NS = 2.0 + 0xC71C71C7 / 4294967296.0;
+constexpr uint64_t MARK_PERIOD = 97;
+constexpr double STAMP_TOLERANCE_NS = 0.8 + 1.0 / 256.0;
+constexpr double OCTET_NS = 0.8;
 
 int total_passed = 0;
 int total_failed = 0;
@@ -294,6 +302,11 @@ class Bench {
 
   int report(bool counted = true) {
     if (!counted) return failed_;
+    if (stamps_checked_ || stamps_uncertain_) {
+      std::printf("  stamps: %llu locked, worst %.3f ns from the model, %llu uncertain\n",
+                  static_cast<unsigned long long>(stamps_checked_), stamp_worst_,
+                  static_cast<unsigned long long>(stamps_uncertain_));
+    }
     std::printf("%s %s: %d checks passed, %d failed\n", failed_ ? "FAIL" : "PASS", name_.c_str(), passed_, failed_);
     if (failed_) {
       ++total_failed;
@@ -319,10 +332,39 @@ class Bench {
     }
   }
 
-  void take(int express, bool valid, bool sof, bool eof, uint64_t data, unsigned bytes, unsigned status) {
+  // Stamp of a frame: VALID always, and the model's SMD time to 0.8 ns once locked.
+  void check_stamp(const char* context, uint64_t meta) {
+    if (!(meta >> 63)) {
+      fail(std::string(context) + " sof without a valid stamp");
+      return;
+    }
+    if ((meta >> 62) & 1) {
+      ++stamps_uncertain_;
+      return;
+    }
+    double stamp = double((meta >> 38) & 0xFFFFFFull) * 1e9 + double((meta >> 8) & 0x3FFFFFFFull) +
+                   double(meta & 0xFF) / 256.0;
+    auto above = std::lower_bound(smd_times_.begin(), smd_times_.end(), stamp);
+    double nearest = 1e18;
+    if (above != smd_times_.end()) nearest = *above - stamp;
+    if (above != smd_times_.begin()) nearest = std::min(nearest, stamp - *(above - 1));
+    stamp_worst_ = std::max(stamp_worst_, nearest);
+    if (nearest > STAMP_TOLERANCE_NS) {
+      char text[160];
+      std::snprintf(text, sizeof text, "%s stamp %.3f ns is %.3f ns from the nearest SMD time of the model", context,
+                    stamp, nearest);
+      fail(text);
+    } else {
+      ++stamps_checked_;
+    }
+  }
+
+  void take(int express, bool valid, bool sof, bool eof, uint64_t data, unsigned bytes, unsigned status,
+            uint64_t meta) {
     if (!valid) return;
     last_output_ = core_cycles_;
     const char* context = express ? "express" : "pMAC";
+    if (sof) check_stamp(context, meta);
     if (sof) {
       if (open_[express]) fail(std::string(context) + " sof inside an open frame");
       open_[express] = true;
@@ -348,9 +390,9 @@ class Bench {
   void core_edge() {
     if (top_->core_rst_n) {
       take(1, top_->express_valid, top_->express_sof, top_->express_eof, top_->express_data, top_->express_bytes,
-           top_->express_status);
+           top_->express_status, top_->express_meta);
       take(0, top_->pmac_valid, top_->pmac_sof, top_->pmac_eof, top_->pmac_data, top_->pmac_bytes,
-           top_->pmac_status);
+           top_->pmac_status, top_->pmac_meta);
       if (top_->ev_frame_end) {
         int express = top_->ev_express ? 1 : 0;
         ++events_.frame_end[express];
@@ -371,9 +413,11 @@ class Bench {
       open_[1] = false;
       inject_ = core_reset_left_ == 0 && !after_reset_.empty();
     }
+    bool running = top_->core_rst_n;
     top_->core_clk = 1;
     top_->eval();
     ++core_cycles_;
+    core_time_edge(running);
     top_->core_rst_n = core_reset_left_ == 0;
     top_->core_clk = 0;
     top_->eval();
@@ -385,6 +429,7 @@ class Bench {
       --rx_reset_left_;
       inject_ = rx_reset_left_ == 0 && !after_reset_.empty();
     }
+    note_smd(top_->xgmii_rxd, top_->xgmii_rxc);
     top_->xgmii_rx_clk = 1;
     top_->eval();
     ++xgmii_cycles_;
@@ -409,6 +454,77 @@ class Bench {
     top_->xgmii_rx_clk = 0;
     top_->eval();
   }
+
+  // The model's time after a core edge, and the mark it drives onto the time bus.
+  void core_time_edge(bool running) {
+    if (running) {
+      core_time_ += CORE_INC_NS;
+      ++time_edges_;
+    } else {
+      core_time_ = 0.0;
+      time_edges_ = 0;
+      mark_toggle_ = false;
+      mark_ = 0.0;
+    }
+    time_history_[2] = time_history_[1];
+    time_history_[1] = time_history_[0];
+    time_history_[0] = running ? core_time_ : 0.0;
+    last_core_fs_ = clocks_.now_fs();
+    core_running_ = running;
+    if (running && time_edges_ % MARK_PERIOD == 0) {
+      mark_toggle_ = !mark_toggle_;
+      mark_ = time_history_[2];
+    }
+    // the mark holds whole 2^-32 ns, as the core's register does
+    uint64_t whole = static_cast<uint64_t>(mark_);
+    double fraction = mark_ - double(whole);
+    top_->mark_toggle = mark_toggle_;
+    top_->mark_sec = whole / 1000000000ull;
+    top_->mark_ns = static_cast<uint32_t>(whole % 1000000000ull);
+    top_->mark_frac = static_cast<uint32_t>(std::floor(fraction * 4294967296.0 + 0.5));
+  }
+
+  // PTP time of the model at this instant, between core edges in proportion.
+  double ptp_now() const {
+    if (!core_running_) return core_time_;
+    double elapsed = double(clocks_.now_fs() - last_core_fs_) / double(CORE_PERIOD_PS * 1000);
+    return core_time_ + CORE_INC_NS * elapsed;
+  }
+
+  // The word on the pins is sampled at this edge. /S/ in lane 0 has its SMD in lane 7 of
+  // this word, /S/ in lane 4 in lane 3 of the next one.
+  void note_smd(uint64_t data, unsigned ctrl) {
+    bool lane0 = (ctrl & 1) && (data & 0xFF) == 0xFB;
+    bool lane4 = (ctrl & 0x10) && ((data >> 32) & 0xFF) == 0xFB;
+    if (lane0) smd_times_.push_back(ptp_now() + 7 * OCTET_NS);
+    if (lane4_before_) smd_times_.push_back(ptp_now() + 3 * OCTET_NS);
+    lane4_before_ = lane4 && !lane0;
+    if (smd_times_.size() > 1 && smd_times_.back() < smd_times_[smd_times_.size() - 2]) {
+      // the time restarted with a core reset
+      double last = smd_times_.back();
+      smd_times_.clear();
+      smd_times_.push_back(last);
+    }
+  }
+
+ public:
+  uint64_t stamps_checked() const { return stamps_checked_; }
+  uint64_t stamps_uncertain() const { return stamps_uncertain_; }
+  double stamp_worst() const { return stamp_worst_; }
+
+ private:
+  double core_time_ = 0.0;
+  double time_history_[3] = {0.0, 0.0, 0.0};
+  uint64_t time_edges_ = 0;
+  uint64_t last_core_fs_ = 0;
+  bool core_running_ = false;
+  bool mark_toggle_ = false;
+  double mark_ = 0.0;
+  bool lane4_before_ = false;
+  std::vector<double> smd_times_;
+  uint64_t stamps_checked_ = 0;
+  uint64_t stamps_uncertain_ = 0;
+  double stamp_worst_ = 0.0;
 
   std::string name_;
   std::unique_ptr<VerilatedContext> context_;
@@ -437,11 +553,18 @@ class Bench {
 };
 
 // Plays a stimulus and compares everything with the model.
-int run_against_model(const std::string& name, Stimulus& stimulus, bool counted = true) {
+// Long runs pass the loop's lock time, and there the stamps must be locked.
+int run_against_model(const std::string& name, Stimulus& stimulus, bool counted = true,
+                      uint64_t locked_stamps = 0) {
   Bench bench(name);
   bench.play(stimulus.words);
   bench.drain();
   bench.compare_model();
+  if (locked_stamps) {
+    bench.expect(bench.stamps_checked() >= locked_stamps,
+                 std::to_string(bench.stamps_checked()) + " locked stamps, at least " +
+                     std::to_string(locked_stamps) + " expected");
+  }
   // invariant: a good frame is always a frame that was sent
   for (const DutFrame& frame : bench.frames()) {
     if (frame.status != RxStatus::Good) continue;
@@ -464,7 +587,7 @@ void test_sizes_express() {
   Stimulus stimulus;
   for (unsigned size = MIN_FRAME_OCTETS; size <= MAX_FRAME_OCTETS; ++size) stimulus.express(size);
   stimulus.finish();
-  run_against_model("sizes_express", stimulus);
+  run_against_model("sizes_express", stimulus, true, 1000);
 }
 
 void test_sizes_pmac_uncut() {
@@ -472,7 +595,7 @@ void test_sizes_pmac_uncut() {
   stimulus.tx.set_preempt_active(true);
   for (unsigned size = MIN_FRAME_OCTETS; size <= MAX_FRAME_OCTETS; ++size) stimulus.preemptable(size);
   stimulus.finish();
-  run_against_model("sizes_pmac_uncut", stimulus);
+  run_against_model("sizes_pmac_uncut", stimulus, true, 1000);
 }
 
 // Every size, preemptable. Each frame that can be cut is cut at a random legal point,
