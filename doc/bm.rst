@@ -108,6 +108,30 @@ that cycle, because its bank is chosen one cycle ahead from the read request. Th
 taken from ``rd_data_bank``, a one-hot register that the egress half loads with the grant,
 so the bank choice does not wait for the read cell to be selected.
 
+Meta words
+----------
+
+Every frame carries one 64-bit ``meta`` word, taken from ``kt_frame_if`` with ``sof``. On a
+port's express and pMAC contexts it is the frame's receive stamp, and on the CPU context it
+is the control beat. The word is kept in the meta RAM, a 1R1W array of ``NUM_CELLS`` words
+beside the link RAM, at the number of the frame's first cell. A frame is never without its
+first cell while it is stored, so the meta RAM needs no descriptor, and the queues, the
+enqueue engine and the pending FIFOs do not carry the word.
+
+The writer keeps the word in the frame's slot from the start. In stage C of the frame's
+first cell the slot's word goes out with the cell number, and one cycle later it is written
+to the meta RAM. The first append of the frame comes at least two cycles after that write.
+
+A reader asks for the word with the data read of a frame's first cell (``rd_meta_en``).
+The meta RAM is read in P1 with the data bank, and the word reaches the stream output
+register with the cell, where it is given on ``meta`` with ``first``. Every copy of a
+multicast frame reads the first cell, so each stream gets the word. A drained frame reads
+no data and no word.
+
+The unit testbench gives every frame its own meta word at the start, with noise on ``meta``
+in the words that follow, and checks the word at the first cell of every copy
+(``make test-bm``).
+
 Cell writers
 ------------
 

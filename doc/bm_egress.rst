@@ -159,7 +159,8 @@ its read is issued, so the bank taken at arbitration is the bank that is read.
      - The cell is in the stream output register (``valid`` of its stream)
 
 Because only one cell is read per cycle, cell data and the first-cell fields sit in one
-output register shared by all streams, and only ``valid`` and ``abort`` are per stream.
+output register shared by all streams, and only ``valid`` and ``abort`` are per stream. The
+frame's ``meta`` word is loaded only with a first cell.
 
 Latency
 -------
@@ -285,6 +286,14 @@ Ports
      - in
      - 512, ``CELL_ID_W``
      - Cell data and successor in P2
+   * - ``rd_meta_en``
+     - out
+     - 1
+     - Data read of a frame's first cell in P0, which also reads its meta word
+   * - ``rd_meta``
+     - in
+     - 64
+     - Meta word of the frame in P2, with ``rd_meta_en`` two cycles before
    * - ``free_valid``, ``free_cell``
      - out
      - 1, ``CELL_ID_W``

@@ -12,6 +12,7 @@ rtl/bm/kt_bm_writer.sv
 rtl/bm/kt_bm_free_bank.sv
 rtl/bm/kt_bm_alloc.sv
 rtl/bm/kt_bm_cell_ram.sv
+rtl/bm/kt_bm_meta_ram.sv
 rtl/bm/kt_bm_admit.sv
 rtl/bm/kt_bm_enqueue.sv
 rtl/bm/kt_bm_counter.sv

@@ -59,6 +59,8 @@ module kt_bm
   reason_e    [  NUM_CTX-1:0]                                    push_reason;
   logic       [  NUM_CTX-1:0][    PEND_COUNT_W-1:0]              pending_count;
   logic       [  NUM_CTX-1:0][NUM_DROP_REASONS-1:0]              drop_pulse;
+  logic       [  NUM_CTX-1:0]                                    meta_write;
+  logic       [  NUM_CTX-1:0][          WORD_W-1:0]              meta_data;
 
   // ADMISSION CONNECTIONS
   logic                                                          adm_valid;
@@ -100,6 +102,8 @@ module kt_bm
   logic       [NUM_BANKS-1:0]                                    rd_data_bank;
   logic       [   CELL_W-1:0]                                    rd_data;
   logic       [CELL_ID_W-1:0]                                    rd_next;
+  logic                                                          rd_meta_en;
+  logic       [   WORD_W-1:0]                                    rd_meta;
   logic                                                          reader_free;
   logic       [CELL_ID_W-1:0]                                    reader_cell;
   logic                                                          release_valid;
@@ -154,6 +158,7 @@ module kt_bm
         .in_data         (ctx_in[ctx].data),
         .in_bytes        (ctx_in[ctx].bytes),
         .in_status       (ctx_in[ctx].status),
+        .in_meta         (ctx_in[ctx].meta),
         .accept_enable   (init_done),
         .reserve_ok      (reserve_ok_q),
         .pending_count   (pending_count[ctx]),
@@ -165,6 +170,8 @@ module kt_bm
         .head_tclass     (head_tclass[ctx]),
         .alloc_valid     (alloc_valid[ctx]),
         .list_cell       (list_cell),
+        .meta_write      (meta_write[ctx]),
+        .meta_data       (meta_data[ctx]),
         .dec_valid       (adm_valid && (adm_ctx == CTX_W'(ctx))),
         .dec_live        (writer_live[ctx]),
         .dec_mask        (adm_mask),
@@ -284,6 +291,34 @@ module kt_bm
       .link_data (link_data)
   );
 
+  // META WORDS
+  // Only the writer that was granted the allocation has a list write, so one meta word at most
+  // is valid.
+  logic              meta_any;
+  logic [WORD_W-1:0] meta_any_data;
+
+  always_comb begin
+    meta_any      = 1'b0;
+    meta_any_data = '0;
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      meta_any      = meta_any || meta_write[ctx];
+      meta_any_data = meta_any_data | (meta_write[ctx] ? meta_data[ctx] : '0);
+    end
+  end
+
+  kt_bm_meta_ram #(
+      .NUM_CELLS(NUM_CELLS)
+  ) u_meta_ram (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .meta_write(meta_any),
+      .meta_cell (list_cell),
+      .meta_data (meta_any_data),
+      .rd_meta_en(rd_meta_en),
+      .rd_cell   (rd_cell),
+      .rd_meta   (rd_meta)
+  );
+
   // ADMISSION
   kt_bm_admit #(
       .NUM_PORTS(NUM_PORTS),
@@ -377,6 +412,8 @@ module kt_bm
       .rd_data_bank    (rd_data_bank),
       .rd_data         (rd_data),
       .rd_next         (rd_next),
+      .rd_meta_en      (rd_meta_en),
+      .rd_meta         (rd_meta),
       .free_valid      (reader_free),
       .free_cell       (reader_cell),
       .release_valid   (release_valid),

@@ -27,6 +27,8 @@ module kt_bm_egress #(
     output logic            [      NUM_BANKS-1:0] rd_data_bank,
     input  logic            [ kt_pkg::CELL_W-1:0] rd_data,
     input  logic            [      CELL_ID_W-1:0] rd_next,
+    output logic                                  rd_meta_en,
+    input  logic            [ kt_pkg::WORD_W-1:0] rd_meta,
     // free
     output logic                                  free_valid,
     output logic            [      CELL_ID_W-1:0] free_cell,
@@ -264,6 +266,7 @@ module kt_bm_egress #(
   assign rd_valid   = grant_valid;
   assign rd_cell    = reader_cell[grant_index];
   assign rd_data_en = grant_valid && !p0_read.drain;
+  assign rd_meta_en = rd_data_en && p0_read.first;
 
   kt_bm_eg_refcount #(
       .NUM_CELLS(NUM_CELLS)
@@ -327,6 +330,7 @@ module kt_bm_egress #(
   tclass_t                    out_tclass_q;
   reason_e                    out_reason_q;
   logic    [      CELL_W-1:0] out_data_q;
+  logic    [      WORD_W-1:0] out_meta_q;
 
   assign cell_out = p2_valid_q && !p2_q.drain;
 
@@ -357,6 +361,12 @@ module kt_bm_egress #(
       out_tclass_q   <= p2_q.tclass;
       out_reason_q   <= p2_q.reason;
       out_data_q     <= rd_data;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cell_out && p2_q.first) begin
+      out_meta_q <= rd_meta;
     end
   end
 
@@ -394,7 +404,7 @@ module kt_bm_egress #(
     assign stream_out[stream].src_port  = out_src_port_q;
     assign stream_out[stream].tclass    = out_tclass_q;
     assign stream_out[stream].reason    = out_reason_q;
-    assign stream_out[stream].meta      = '0;
+    assign stream_out[stream].meta      = out_meta_q;
     assign stream_out[stream].data      = out_data_q;
   end
 

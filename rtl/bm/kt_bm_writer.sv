@@ -15,6 +15,7 @@ module kt_bm_writer
     input logic       [ WORD_W-1:0] in_data,
     input logic       [BYTES_W-1:0] in_bytes,
     input rx_status_e               in_status,
+    input logic       [ WORD_W-1:0] in_meta,
 
     // START CONDITIONS
     input logic                    accept_enable,  // free lists initialized
@@ -30,6 +31,10 @@ module kt_bm_writer
     output tclass_t                    head_tclass,
     input  logic                       alloc_valid,
     input  logic       [CELL_ID_W-1:0] list_cell,         // allocated cell, a cycle later
+
+    // META WORD TO THE FIRST CELL, ADDRESSED BY list_cell
+    output logic                       meta_write,
+    output logic       [   WORD_W-1:0] meta_data,
 
     // DECISION, ADMISSION ALREADY APPLIED
     input  logic       dec_valid,
@@ -101,6 +106,7 @@ module kt_bm_writer
   port_mask_t [FRAME_SLOTS-1:0] slot_mask_q;
   tclass_t [FRAME_SLOTS-1:0] slot_tclass_q;
   reason_e [FRAME_SLOTS-1:0] slot_reason_q;
+  logic [FRAME_SLOTS-1:0][WORD_W-1:0] slot_meta_q;
 
   logic [NUM_DROP_REASONS-1:0] drop_d;
   logic [NUM_DROP_REASONS-1:0] drop_q;
@@ -445,6 +451,9 @@ module kt_bm_writer
     end
   end
 
+  assign meta_write = list_write_q && (list_index_q == '0);
+  assign meta_data  = slot_meta_q[list_slot_q];
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       last_cell_q <= '0;
@@ -576,6 +585,12 @@ module kt_bm_writer
     always_ff @(posedge clk) begin
       if (list_write_q && (list_slot_q == SLOT_W'(slot))) begin
         slot_list_q[slot][list_index_q] <= list_cell;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (slot_start[slot]) begin
+        slot_meta_q[slot] <= in_meta;
       end
     end
   end

@@ -70,6 +70,7 @@ module kt_bm_tb_top #(
   logic [WORD_W-1:0] ctx_data[NUM_CTX];
   logic [BYTES_W-1:0] ctx_bytes[NUM_CTX];
   rx_status_e ctx_status[NUM_CTX];
+  logic [WORD_W-1:0] ctx_meta[NUM_CTX];
 
   // Decision bus
   logic dec_valid;
@@ -92,6 +93,7 @@ module kt_bm_tb_top #(
   tclass_t cell_tclass[NUM_CTX];
   reason_e cell_reason[NUM_CTX];
   logic [CELL_W-1:0] cell_data[NUM_CTX];
+  logic [WORD_W-1:0] cell_meta[NUM_CTX];
 
   // Register buses
   logic reg_req[2];
@@ -111,7 +113,7 @@ module kt_bm_tb_top #(
     assign ctx_if[index].data = ctx_data[index];
     assign ctx_if[index].bytes = ctx_bytes[index];
     assign ctx_if[index].status = ctx_status[index];
-    assign ctx_if[index].meta = '0;
+    assign ctx_if[index].meta = ctx_meta[index];
 
     assign stream_if[index].credit = snk_credit[index];
     assign stream_if[index].done = snk_done[index];
@@ -125,6 +127,7 @@ module kt_bm_tb_top #(
     assign cell_tclass[index] = stream_if[index].tclass;
     assign cell_reason[index] = stream_if[index].reason;
     assign cell_data[index] = stream_if[index].data;
+    assign cell_meta[index] = stream_if[index].meta;
   end
 
   assign decision_if.valid = dec_valid;
@@ -225,6 +228,13 @@ module kt_bm_tb_top #(
     for (int port = 0; port < NUM_PORTS; port++) mask[port] = port_up[port];
     mask[NUM_PORTS] = 1'b1;
     return mask;
+  endfunction
+
+  // Meta word of a frame, given with its start. Words after the start carry noise.
+  function automatic logic [WORD_W-1:0] meta_word(int id);
+    logic [31:0] mix;
+    mix = 32'(id) * 32'hC2B2_AE35;
+    return {mix ^ 32'h5A5A_0F0F, ~32'(id)};
   endfunction
 
   function automatic int words_of(frame_c frame);
@@ -329,6 +339,7 @@ module kt_bm_tb_top #(
         ctx_data[ctx]   <= data;
         ctx_bytes[ctx]  <= BYTES_W'(count);
         ctx_status[ctx] <= RX_GOOD;
+        ctx_meta[ctx]   <= (drive_word[ctx] == 0) ? meta_word(frame.id) : {$urandom, $urandom};
         if (drive_word[ctx] == 0) begin
           ctx_sof[ctx] <= 1'b1;
           frame.sof_cycle = cycle;
@@ -678,6 +689,9 @@ module kt_bm_tb_top #(
               if (cell_reason[stream] != frame.reason)
                 fail($sformatf(
                      "frame %0d reason %0d, expected %0d", id, cell_reason[stream], frame.reason));
+              if (cell_meta[stream] != meta_word(id))
+                fail($sformatf(
+                     "frame %0d meta %h, expected %h", id, cell_meta[stream], meta_word(id)));
             end
             sink_id[stream] = id;
           end else if (!sink_busy[stream]) begin
