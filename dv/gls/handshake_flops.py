@@ -16,6 +16,8 @@ FIFO_REGISTERS = {
     "rd_ack_q": 1,
 }
 FIFO_SYNCHRONIZERS = ("wr_handshake_sync", "rd_handshake_sync")
+# Reset flops that every FIFO has, to count the FIFOs of the netlist independently
+FIFO_MARKERS = ("wr_hold_q", "rd_up_q")
 FLOP_CELLS = re.compile(r"^DFFHQNx[123]_ASAP7_75t_R$")
 MODULE = re.compile(r"^\s*module\s+(\S+)\s*\(")
 INSTANCE = re.compile(r"^\s*(\S+)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\($")
@@ -73,13 +75,18 @@ def handshake_flops(modules, top, top_instance, widths):
     names = [re.escape(name) for name in FIFO_REGISTERS]
     pattern = re.compile(r"^\\(\S+)\.(%s)\$_DFF\w*_$" % "|".join(names))
     sync = re.compile(r"^\\(\S+)\.(%s)\.stage_q\[(\d+)\]\$_DFF\w*_$" % "|".join(FIFO_SYNCHRONIZERS))
+    marker = re.compile(r"^\\(\S+)\.(%s)\$_\w*DFF\w*_$" % "|".join(FIFO_MARKERS))
     flops = []
+    marked = set()
 
     def walk(module, path):
         for cell, instance, clock in modules[module]:
             if cell in modules:
                 walk(cell, path + [instance])
                 continue
+            found = marker.match(instance)
+            if found:
+                marked.add(".".join(part.strip("\\") for part in path) + "." + found.group(1))
             match = pattern.match(instance) or sync.match(instance)
             if not match:
                 continue
@@ -93,9 +100,10 @@ def handshake_flops(modules, top, top_instance, widths):
     for fifo, _ in flops:
         fifos[fifo] = fifos.get(fifo, 0) + 1
     expected = sum(FIFO_REGISTERS.values()) + sum(2 * width for width in widths.values())
-    for fifo, count in sorted(fifos.items()):
-        if count != expected:
-            sys.exit("%s: %d handshake flops in the netlist, %d expected" % (fifo, count, expected))
+    for fifo in sorted(marked | set(fifos)):
+        if fifos.get(fifo, 0) != expected:
+            sys.exit("%s: %d handshake flops in the netlist, %d expected" %
+                     (fifo, fifos.get(fifo, 0), expected))
     return flops, sorted(fifos)
 
 
@@ -112,7 +120,6 @@ def main():
     parser.add_argument("--fifo-source", required=True)
     parser.add_argument("--top", default="kt_switch")
     parser.add_argument("--top-instance", default="u_switch")
-    parser.add_argument("--fifos", type=int, required=True, help="FIFO instances expected")
     parser.add_argument("--seeds", type=int, default=8)
     parser.add_argument("-o", "--output", required=True)
     args = parser.parse_args()
@@ -124,8 +131,8 @@ def main():
     if args.top not in modules:
         sys.exit("%s: module %s not found" % (args.netlist, args.top))
     flops, fifos = handshake_flops(modules, args.top, args.top_instance, widths)
-    if len(fifos) != args.fifos:
-        sys.exit("%d FIFOs found in the netlist, %d expected" % (len(fifos), args.fifos))
+    if not fifos:
+        sys.exit("%s: no FIFO found" % args.netlist)
 
     # Seeds in pairs, the second the complement of the first, so every flop starts at 0 and
     # at 1. Seed 1 starts every flop at 0, seed 2 at 1, the others at random.
