@@ -10,8 +10,8 @@ GLS_NETLIST = $(GLS_DIR)/syn/kt_switch.v
 GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELL_MODELS = $(wildcard $(GLS_CELL_DIR)/asap7sc7p5t_*_RVT_*.v) $(GLS_CELL_DIR)/empty.v
 
-# The sources of one commit (GLS_COMMIT, the last one by default), never the edits in the
-# work tree, so that the netlist and its testbenches always match.
+# The design and the top-level harness of one commit (GLS_COMMIT, the last one by
+# default), never the edits in the work tree, so that the netlist and the harness match.
 GLS_COMMIT ?= HEAD
 GLS_TREE = $(abspath $(GLS_DIR)/src/tree)
 GLS_STAMP = $(GLS_DIR)/src/commit
@@ -24,10 +24,12 @@ GLS_TOP_SOURCES = $(GLS_TREE)/dv/tb/top/*.cpp $(GLS_TREE)/dv/model/switch/*.cpp 
 # Reset from X: the handshake flops of the clock-crossing FIFOs start from 0 or 1 as in
 # hardware, drawn from each seed; every other flop starts unknown.
 GLS_RESET_SEEDS := 1 2 3 4 5 6 7 8
-GLS_RESET_TB = $(GLS_TREE)/dv/gls/kt_gls_reset_tb.sv
+# The reset testbench and its script come from the work tree.
+GLS_RESET_TB := dv/gls/kt_gls_reset_tb.sv
+GLS_RESET_FLOPS := dv/gls/handshake_flops.py
 GLS_RESET_STARTS = $(GLS_DIR)/reset/kt_gls_reset_starts.svh
 
-.PHONY: gls gls-synth gls-top gls-reset gls-source
+.PHONY: gls gls-synth gls-top gls-reset gls-commit
 
 gls:
 	@failed=0; \
@@ -40,17 +42,15 @@ gls:
 	done; \
 	test $$failed -eq 0
 
-# The stamp changes only when the commit does, so an unchanged commit rebuilds nothing.
-gls-source:
+# The stamp is written only when the commit changes, so the same commit rebuilds nothing.
+$(GLS_STAMP): gls-commit
 	mkdir -p $(GLS_DIR)/src
 	commit=$$(git rev-parse $(GLS_COMMIT)); \
-	if [ "$$(cat $(GLS_STAMP) 2> /dev/null)" != "$$commit" ]; then \
+	if [ "$$(cat $@ 2> /dev/null)" != "$$commit" ]; then \
 		rm -rf $(GLS_TREE) && mkdir -p $(GLS_TREE) && \
 		git archive $$commit rtl syn dv include | tar -x -C $(GLS_TREE) && \
-		echo $$commit > $(GLS_STAMP); \
+		echo $$commit > $@; \
 	fi
-
-$(GLS_STAMP): gls-source
 
 gls-synth: $(GLS_NETLIST)
 
@@ -62,7 +62,7 @@ $(GLS_NETLIST): $(GLS_STAMP) tools/synth.tcl tools/synth_units.tcl
 		SYN_PARAMS="$(GLS_PARAMS)" SYN_OUT=$(abspath $(GLS_DIR)/syn) SYN_UNITS="$(SYNTH_UNITS)" \
 		SYN_THREADS=$(GLS_THREADS) SYN_EFFORT=$(SYNTH_EFFORT) \
 		gatesyn $(CURDIR)/tools/synth.tcl > $(abspath $(GLS_DIR)/syn/synth.log) 2>&1 || \
-		{ tail -20 $(GLS_DIR)/syn/synth.log; exit 1; }
+		{ tail -20 $(abspath $(GLS_DIR)/syn/synth.log); exit 1; }
 	cat $(GLS_DIR)/syn/units.txt
 
 # Bound checkers name RTL signals, so the netlist builds run without them.
@@ -91,15 +91,15 @@ gls-top: $(GLS_DIR)/top/kt_tb
 	@echo "PASS: $@"
 
 # The handshake flops are found in the netlist by their RTL names, one set per FIFO.
-$(GLS_RESET_STARTS): $(GLS_NETLIST)
+$(GLS_RESET_STARTS): $(GLS_NETLIST) $(GLS_RESET_FLOPS)
 	mkdir -p $(GLS_DIR)/reset
-	python3 $(GLS_TREE)/dv/gls/handshake_flops.py --netlist $(GLS_NETLIST) \
+	python3 $(GLS_RESET_FLOPS) --netlist $(GLS_NETLIST) \
 		--fifo-source $(GLS_TREE)/rtl/common/kt_async_fifo.sv --top-instance u_switch \
-		--fifos $$((2 * $(GLS_PORTS))) --seeds $(words $(GLS_RESET_SEEDS)) -o $@
+		--seeds $(words $(GLS_RESET_SEEDS)) -o $@
 
 # Four states from time 0: no -initreg, no --x-initial, so every flop and macro word is X
 # but for the handshake flops that the starts file sets. One run per seed.
-gls-reset: $(GLS_NETLIST) $(GLS_RESET_STARTS)
+gls-reset: $(GLS_NETLIST) $(GLS_RESET_STARTS) $(GLS_RESET_TB)
 	mkdir -p $(GLS_DIR)/reset
 	@failed=0; \
 	for seed in $(GLS_RESET_SEEDS); do \
