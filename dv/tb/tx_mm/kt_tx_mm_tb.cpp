@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <cmath>
 #include <cstdint>
 #include <cstdio>
 #include <cstring>
@@ -17,6 +18,23 @@
 using namespace kt;
 
 namespace {
+
+// Two-step stamps: frames from the CPU port whose octet 2 is odd ask for one, with the tag
+// taken from octets 0 and 1, so the wire tells which frames are stamped and with what tag.
+constexpr unsigned CPU_PORT = 6;
+constexpr unsigned CTL_TWO_STEP_BIT = 25;
+constexpr unsigned CTL_TAG_LSB = 32;
+// Core time model: the reset increment at every core edge out of reset, a mark every 97
+// edges carrying the time of two edges before. A stamp must match the model to 0.8 ns.
+constexpr double CORE_INC_NS = 2.0 + 0xC71C71C7 / 4294967296.0;
+constexpr uint64_t MARK_PERIOD = 97;
+constexpr double STAMP_TOLERANCE_NS = 0.8 + 1.0 / 256.0;
+constexpr double OCTET_NS = 0.8;
+
+bool wants_stamp(const std::vector<uint8_t>& octets) { return octets.size() > 2 && (octets[2] & 1); }
+unsigned stamp_tag(const std::vector<uint8_t>& octets) {
+  return (octets.size() > 0 ? octets[0] : 0) | (octets.size() > 1 ? octets[1] << 8 : 0);
+}
 
 constexpr unsigned TX_CELL_CREDITS = 4;
 constexpr unsigned CELL_BYTES = 64;
@@ -84,6 +102,7 @@ class CellSource {
     bool last = false;
     unsigned bytes = 0;
     unsigned frame_len = 0;
+    uint64_t meta = 0;
     uint32_t data[16] = {};
 
     if (enabled && abort_pending_) {
@@ -108,6 +127,9 @@ class CellSource {
       }
       const std::vector<uint8_t>& octets = offered[current_].frame.octets;
       frame_len = static_cast<unsigned>(octets.size());
+      if (first && wants_stamp(octets)) {
+        meta = (1ull << CTL_TWO_STEP_BIT) | (static_cast<uint64_t>(stamp_tag(octets)) << CTL_TAG_LSB);
+      }
       bytes = std::min<unsigned>(CELL_BYTES, frame_len - offset_);
       for (unsigned index = 0; index < bytes; ++index) {
         data[index / 4] |= static_cast<uint32_t>(octets[offset_ + index]) << (8 * (index % 4));
@@ -127,6 +149,8 @@ class CellSource {
       top.emac_last = last;
       top.emac_bytes = bytes & 127u;
       top.emac_frame_len = frame_len;
+      top.emac_src_port = CPU_PORT;
+      top.emac_meta = meta;
       for (int word = 0; word < 16; ++word) top.emac_data[word] = data[word];
     } else {
       top.pmac_valid = valid;
@@ -135,6 +159,8 @@ class CellSource {
       top.pmac_last = last;
       top.pmac_bytes = bytes & 127u;
       top.pmac_frame_len = frame_len;
+      top.pmac_src_port = CPU_PORT;
+      top.pmac_meta = meta;
       for (int word = 0; word < 16; ++word) top.pmac_data[word] = data[word];
     }
   }
@@ -239,6 +265,12 @@ class Bench {
     allowed_violations_.clear();
     passed_ = 0;
     failed_ = 0;
+    resets_ = 0;
+    wire_starts_.clear();
+    two_step_entries_.clear();
+    stamps_locked_ = 0;
+    stamps_uncertain_ = 0;
+    stamp_worst_ = 0.0;
     core_reset_left_ = RESET_CYCLES;
     xgmii_reset_left_ = RESET_CYCLES;
     run_core(RESET_CYCLES * 3 + 60);
@@ -259,6 +291,7 @@ class Bench {
   void abort_stream(bool express) { (express ? emac_ : pmac_).request_abort(); }
   // The buffer manager shares the core reset, so its queues and credits start over.
   void reset_core(unsigned cycles = RESET_CYCLES) {
+    ++resets_;
     core_reset_left_ = cycles;
     emac_.reset();
     pmac_.reset();
@@ -269,7 +302,10 @@ class Bench {
     done_base_[1] = pmac_.dones();
     offered_base_ = offered_.size();
   }
-  void reset_xgmii(unsigned cycles = RESET_CYCLES) { xgmii_reset_left_ = cycles; }
+  void reset_xgmii(unsigned cycles = RESET_CYCLES) {
+    ++resets_;
+    xgmii_reset_left_ = cycles;
+  }
   bool in_reset() const { return core_reset_left_ || xgmii_reset_left_; }
   bool tx_ready() const { return top_->tx_ready; }
   void allow_bad_frames(unsigned count) { bad_allowed_ += count; }
@@ -444,8 +480,57 @@ class Bench {
   }
 
   // Counts the test in the totals unless it is one run of a sweep.
+  // Every two-step entry is the stamp of a stamped frame start on the wire, in wire order
+  // and with that frame's tag. Without resets none is missing; a reset may lose some.
+  void check_two_step() {
+    size_t at = 0;
+    uint64_t matched = 0;
+    for (const TwoStepEntry& entry : two_step_entries_) {
+      if (!(entry.stamp >> 63)) continue;
+      while (at < wire_starts_.size() && !(wire_starts_[at].stamped && wire_starts_[at].tag == entry.tag)) {
+        if (wire_starts_[at].stamped && resets_ == 0) {
+          fail("two-step entry missing for the frame with tag " + std::to_string(wire_starts_[at].tag));
+        }
+        ++at;
+      }
+      if (at == wire_starts_.size()) {
+        fail("two-step entry with tag " + std::to_string(entry.tag) + " matches no stamped frame on the wire");
+        return;
+      }
+      ++matched;
+      if ((entry.stamp >> 62) & 1) {
+        ++stamps_uncertain_;
+      } else {
+        double stamp = double((entry.stamp >> 38) & 0xFFFFFFull) * 1e9 +
+                       double((entry.stamp >> 8) & 0x3FFFFFFFull) + double(entry.stamp & 0xFF) / 256.0;
+        double error = std::fabs(stamp - wire_starts_[at].smd_time);
+        stamp_worst_ = std::max(stamp_worst_, error);
+        ++stamps_locked_;
+        if (error > STAMP_TOLERANCE_NS) {
+          char text[160];
+          std::snprintf(text, sizeof text, "two-step stamp %.3f ns is %.3f ns from the model's SMD time", stamp,
+                        error);
+          fail(text);
+        }
+      }
+      ++at;
+    }
+    if (resets_ == 0) {
+      for (; at < wire_starts_.size(); ++at) {
+        if (wire_starts_[at].stamped) fail("no two-step entry for the frame with tag " + std::to_string(wire_starts_[at].tag));
+      }
+    }
+    if (matched) ++passed_;
+  }
+
   int report(bool counted = true) {
     if (!counted) return failed_;
+    check_two_step();
+    if (stamps_locked_ || stamps_uncertain_) {
+      std::printf("  two-step stamps: %llu locked, worst %.3f ns from the model, %llu uncertain\n",
+                  static_cast<unsigned long long>(stamps_locked_), stamp_worst_,
+                  static_cast<unsigned long long>(stamps_uncertain_));
+    }
     std::printf("%s %s: %d checks passed, %d failed\n", failed_ ? "FAIL" : "PASS", name_.c_str(), passed_,
                 failed_);
     if (failed_) {
@@ -493,11 +578,16 @@ class Bench {
     } else if (core_reset_left_) {
       --core_reset_left_;
     }
+    if (top_->core_rst_n && top_->two_step_valid && top_->two_step_ready) {
+      two_step_entries_.push_back({static_cast<unsigned>(top_->two_step_tag), top_->two_step_stamp});
+    }
 
+    bool running = top_->core_rst_n;
     top_->core_clk = 1;
     top_->eval();
     ++core_cycles_;
     core_edge_ps_ = clocks_.now();
+    core_time_edge(running);
 
     if (hook_) hook_();
     bool enabled = core_reset_left_ == 0;
@@ -518,6 +608,8 @@ class Bench {
     XgmiiWord word;
     word.data = top_->xgmii_txd;
     word.ctrl = top_->xgmii_txc;
+    note_start(word);
+    edge_ptp_ = ptp_now();
     words_.push_back(word);
     rx_.step(word);
     for (unsigned lane = 0; lane < 8; lane += 4) {
@@ -535,6 +627,104 @@ class Bench {
     top_->xgmii_tx_clk = 0;
     top_->eval();
   }
+
+  // The model's time after a core edge, and the mark it drives onto the time bus.
+  void core_time_edge(bool running) {
+    if (running) {
+      core_time_ += CORE_INC_NS;
+      ++time_edges_;
+    } else {
+      core_time_ = 0.0;
+      time_edges_ = 0;
+      mark_toggle_ = false;
+      mark_ = 0.0;
+    }
+    time_history_[2] = time_history_[1];
+    time_history_[1] = time_history_[0];
+    time_history_[0] = running ? core_time_ : 0.0;
+    last_core_fs_ = clocks_.now_fs();
+    core_running_ = running;
+    if (running && time_edges_ % MARK_PERIOD == 0) {
+      mark_toggle_ = !mark_toggle_;
+      mark_ = time_history_[2];
+    }
+    uint64_t whole = static_cast<uint64_t>(mark_);
+    double fraction = mark_ - double(whole);
+    top_->mark_toggle = mark_toggle_;
+    top_->mark_sec = whole / 1000000000ull;
+    top_->mark_ns = static_cast<uint32_t>(whole % 1000000000ull);
+    top_->mark_frac = static_cast<uint32_t>(std::floor(fraction * 4294967296.0 + 0.5));
+    top_->two_step_ready = 1;
+  }
+
+  // PTP time of the model at this instant, between core edges in proportion.
+  double ptp_now() const {
+    if (!core_running_) return core_time_;
+    double elapsed = double(clocks_.now_fs() - last_core_fs_) / double(CORE_PERIOD_PS * 1000);
+    return core_time_ + CORE_INC_NS * elapsed;
+  }
+
+  // The word seen at this edge went onto the pins at the edge before (edge_ptp_). A frame
+  // start is SMD-E or SMD-S after six preamble octets: in lane 7 of the /S/ word, or in
+  // lane 3 of the word after a lane-4 /S/.
+  void note_start(const XgmiiWord& word) {
+    auto is_frame_smd = [](uint8_t smd) { return smd == 0xD5 || smd == 0xE6 || smd == 0x4C || smd == 0x7F || smd == 0xB3; };
+    if (lane0_start_) {
+      lane0_start_ = false;
+      WireStart start = pending_start_;
+      start.tag = word.octet(0) | (word.octet(1) << 8);
+      start.stamped = word.octet(2) & 1;
+      wire_starts_.push_back(start);
+    }
+    if (lane4_start_) {
+      lane4_start_ = false;
+      // octets 0 to 3 of the frame follow the SMD in lanes 4 to 7
+      if (word.octet(2) == 0x55 && is_frame_smd(word.octet(3))) {
+        WireStart start;
+        start.smd_time = edge_ptp_ + 3 * OCTET_NS;
+        start.tag = word.octet(4) | (word.octet(5) << 8);
+        start.stamped = word.octet(6) & 1;
+        wire_starts_.push_back(start);
+      }
+    }
+    if (word.is_ctrl(0) && word.octet(0) == XGMII_START) {
+      if (word.octet(6) == 0x55 && is_frame_smd(word.octet(7))) {
+        pending_start_ = WireStart{};
+        pending_start_.smd_time = edge_ptp_ + 7 * OCTET_NS;
+        lane0_start_ = true;
+      }
+    } else if (word.is_ctrl(4) && word.octet(4) == XGMII_START) {
+      lane4_start_ = true;
+    }
+  }
+
+  struct WireStart {
+    double smd_time = 0.0;
+    unsigned tag = 0;
+    bool stamped = false;
+  };
+  struct TwoStepEntry {
+    unsigned tag;
+    uint64_t stamp;
+  };
+
+  double core_time_ = 0.0;
+  double time_history_[3] = {0.0, 0.0, 0.0};
+  uint64_t time_edges_ = 0;
+  uint64_t last_core_fs_ = 0;
+  bool core_running_ = false;
+  bool mark_toggle_ = false;
+  double mark_ = 0.0;
+  double edge_ptp_ = 0.0;
+  bool lane0_start_ = false;
+  bool lane4_start_ = false;
+  WireStart pending_start_;
+  std::vector<WireStart> wire_starts_;
+  std::vector<TwoStepEntry> two_step_entries_;
+  unsigned resets_ = 0;
+  uint64_t stamps_locked_ = 0;
+  uint64_t stamps_uncertain_ = 0;
+  double stamp_worst_ = 0.0;
 
   std::string name_;
   std::unique_ptr<VerilatedContext> context_;
