@@ -16,6 +16,10 @@ module kt_fdb
   mac_t              learn_head_mac;
   vid_t              learn_head_vid;
   logic [PORT_W-1:0] learn_head_port;
+  logic              learn_next_valid;
+  mac_t              learn_next_mac;
+  vid_t              learn_next_vid;
+  logic [PORT_W-1:0] learn_next_port;
   logic              learn_pop;
   logic              learn_drop;
 
@@ -31,6 +35,10 @@ module kt_fdb
       .head_mac  (learn_head_mac),
       .head_vid  (learn_head_vid),
       .head_port (learn_head_port),
+      .next_valid(learn_next_valid),
+      .next_mac  (learn_next_mac),
+      .next_vid  (learn_next_vid),
+      .next_port (learn_next_port),
       .pop       (learn_pop)
   );
 
@@ -57,59 +65,51 @@ module kt_fdb
   assign op       = lookup.req_valid ? lookup_op : engine_op;
 
   // PIPELINE
-  entry_write_t                     entry_write;
-  age_write_t                       age_write;
-  logic                             read_active;
-  logic                             writes_pending;
-  cam_write_t                       cam_write;
-  logic         [FLIGHT_STAGES-1:0] flight_writer;
-  rows_t        [FLIGHT_STAGES-1:0] flight_rows;
-  logic                             view_valid;
-  op_t                              view_op;
-  entry_t       [     NUM_WAYS-1:0] view_entries;
-  logic         [     NUM_WAYS-1:0] view_ages;
-  logic         [     NUM_WAYS-1:0] view_way_match;
-  logic         [    CAM_DEPTH-1:0] view_cam_match;
-  entry_t       [    CAM_DEPTH-1:0] cam_entries;
-  logic         [    CAM_DEPTH-1:0] cam_ages;
+  entry_write_t                 entry_write;
+  age_write_t                   age_write;
+  logic                         writes_pending;
+  logic         [CAM_DEPTH-1:0] cam_stale;
+  logic                         compare_valid;
+  op_t                          compare_op;
+  entry_t       [ NUM_WAYS-1:0] compare_entries;
+  logic         [ NUM_WAYS-1:0] compare_ages;
+  logic         [ NUM_WAYS-1:0] compare_way_match;
+  entry_t       [CAM_DEPTH-1:0] cam_entries;
+  logic         [CAM_DEPTH-1:0] cam_ages;
 
   kt_fdb_pipe u_pipe (
-      .core_clk      (core_clk),
-      .core_rst_n    (core_rst_n),
-      .op_valid      (op_valid),
-      .op            (op),
-      .entry_write   (entry_write),
-      .age_write     (age_write),
-      .read_active   (read_active),
-      .cam_write     (cam_write),
-      .flight_writer (flight_writer),
-      .flight_rows   (flight_rows),
-      .view_valid    (view_valid),
-      .view_op       (view_op),
-      .view_entries  (view_entries),
-      .view_ages     (view_ages),
-      .view_way_match(view_way_match),
-      .view_cam_match(view_cam_match),
-      .cam_entries   (cam_entries),
-      .cam_ages      (cam_ages),
-      .rsp_valid     (lookup.rsp_valid),
-      .rsp_tag       (lookup.rsp_tag),
-      .rsp_hit       (lookup.rsp_hit),
-      .rsp_dest      (lookup.rsp_dest),
-      .rsp_static    (lookup.rsp_static),
-      .rsp_aged      (lookup.rsp_aged)
+      .core_clk         (core_clk),
+      .core_rst_n       (core_rst_n),
+      .op_valid         (op_valid),
+      .op               (op),
+      .entry_write      (entry_write),
+      .age_write        (age_write),
+      .cam_entries      (cam_entries),
+      .cam_ages         (cam_ages),
+      .cam_stale        (cam_stale),
+      .compare_valid    (compare_valid),
+      .compare_op       (compare_op),
+      .compare_entries  (compare_entries),
+      .compare_ages     (compare_ages),
+      .compare_way_match(compare_way_match),
+      .rsp_valid        (lookup.rsp_valid),
+      .rsp_tag          (lookup.rsp_tag),
+      .rsp_hit          (lookup.rsp_hit),
+      .rsp_dest         (lookup.rsp_dest),
+      .rsp_static       (lookup.rsp_static),
+      .rsp_aged         (lookup.rsp_aged)
   );
 
   // WRITE ENGINE
   logic                      host_valid;
   op_t                       host_op;
   logic                      host_load;
-  logic                      decided;
-  result_e                   decided_code;
-  logic     [LOCATION_W-1:0] decided_location;
-  row_t                      decided_row;
-  entry_t                    decided_entry;
-  logic                      decided_age;
+  logic                      decision_valid;
+  result_e                   decision_code;
+  logic     [LOCATION_W-1:0] decision_location;
+  row_t                      decision_row;
+  entry_t                    decision_entry;
+  logic                      decision_age;
   logic                      cmd_start;
   command_e                  cmd_code;
   logic     [LOCATION_W-1:0] cmd_location;
@@ -134,49 +134,49 @@ module kt_fdb
   logic     [       CAM_W:0] cam_used;
 
   kt_fdb_engine u_engine (
-      .core_clk        (core_clk),
-      .core_rst_n      (core_rst_n),
-      .learn_head_valid(learn_head_valid),
-      .learn_head_mac  (learn_head_mac),
-      .learn_head_vid  (learn_head_vid),
-      .learn_head_port (learn_head_port),
-      .learn_pop       (learn_pop),
-      .host_valid      (host_valid),
-      .host_op         (host_op),
-      .host_load       (host_load),
-      .decided         (decided),
-      .decided_code    (decided_code),
-      .decided_location(decided_location),
-      .decided_row     (decided_row),
-      .decided_entry   (decided_entry),
-      .decided_age     (decided_age),
-      .age_enable      (age_enable),
-      .age_tick        (age_tick),
-      .age_tick_load   (age_tick_load),
-      .lookup_busy     (lookup.req_valid),
-      .engine_valid    (engine_valid),
-      .engine_op       (engine_op),
-      .flight_writer   (flight_writer),
-      .flight_rows     (flight_rows),
-      .view_valid      (view_valid),
-      .view_op         (view_op),
-      .view_entries    (view_entries),
-      .view_ages       (view_ages),
-      .view_way_match  (view_way_match),
-      .view_cam_match  (view_cam_match),
-      .cam_entries     (cam_entries),
-      .cam_ages        (cam_ages),
-      .read_active     (read_active),
-      .entry_write     (entry_write),
-      .age_write       (age_write),
-      .writes_pending  (writes_pending),
-      .cam_write       (cam_write),
-      .ready           (ready),
-      .count_learned   (count_learned),
-      .count_moved     (count_moved),
-      .count_table_full(count_table_full),
-      .count_aged      (count_aged),
-      .cam_used        (cam_used)
+      .core_clk         (core_clk),
+      .core_rst_n       (core_rst_n),
+      .learn_head_valid (learn_head_valid),
+      .learn_head_mac   (learn_head_mac),
+      .learn_head_vid   (learn_head_vid),
+      .learn_head_port  (learn_head_port),
+      .learn_next_valid (learn_next_valid),
+      .learn_next_mac   (learn_next_mac),
+      .learn_next_vid   (learn_next_vid),
+      .learn_next_port  (learn_next_port),
+      .learn_pop        (learn_pop),
+      .host_valid       (host_valid),
+      .host_op          (host_op),
+      .host_load        (host_load),
+      .decision_valid   (decision_valid),
+      .decision_code    (decision_code),
+      .decision_location(decision_location),
+      .decision_row     (decision_row),
+      .decision_entry   (decision_entry),
+      .decision_age     (decision_age),
+      .age_enable       (age_enable),
+      .age_tick         (age_tick),
+      .age_tick_load    (age_tick_load),
+      .lookup_busy      (lookup.req_valid),
+      .engine_valid     (engine_valid),
+      .engine_op        (engine_op),
+      .compare_valid    (compare_valid),
+      .compare_op       (compare_op),
+      .compare_entries  (compare_entries),
+      .compare_ages     (compare_ages),
+      .compare_way_match(compare_way_match),
+      .cam_entries      (cam_entries),
+      .cam_ages         (cam_ages),
+      .cam_stale        (cam_stale),
+      .entry_write      (entry_write),
+      .age_write        (age_write),
+      .writes_pending   (writes_pending),
+      .ready            (ready),
+      .count_learned    (count_learned),
+      .count_moved      (count_moved),
+      .count_table_full (count_table_full),
+      .count_aged       (count_aged),
+      .cam_used         (cam_used)
   );
 
   // HOST COMMANDS
@@ -195,12 +195,12 @@ module kt_fdb
       .host_valid      (host_valid),
       .host_op         (host_op),
       .host_load       (host_load),
-      .decided         (decided),
-      .decided_code    (decided_code),
-      .decided_location(decided_location),
-      .decided_row     (decided_row),
-      .decided_entry   (decided_entry),
-      .decided_age     (decided_age),
+      .decided         (decision_valid),
+      .decided_code    (decision_code),
+      .decided_location(decision_location),
+      .decided_row     (decision_row),
+      .decided_entry   (decision_entry),
+      .decided_age     (decision_age),
       .writes_pending  (writes_pending),
       .busy            (busy),
       .done            (done),

@@ -18,8 +18,14 @@ module kt_fdb_chk
     input logic                                 learn_head_valid,
     input logic                                 engine_valid,
     input logic                                 lookup_busy,
+    input logic                                 host_valid,
+    input logic                                 host_load,
     input logic         [    FLIGHT_STAGES-1:0] flight_writer,
     input rows_t        [    FLIGHT_STAGES-1:0] flight_rows,
+    input logic         [    FLIGHT_STAGES-1:0] pipe_valid,
+    input op_e          [    FLIGHT_STAGES-1:0] pipe_kinds,
+    input rows_t        [    FLIGHT_STAGES-1:0] pipe_rows,
+    input logic                                 engine_read,
     input logic                                 view_valid,
     // The checker looks at a few fields of the operation and write buses.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -70,12 +76,28 @@ module kt_fdb_chk
   assert property (learn_pop |-> learn_head_valid)
   else $error("learn queue popped while empty");
 
+  assert property (host_load |-> host_valid)
+  else $error("host operation popped while none is offered");
+
   // WRITE ENGINE
   assert property (write_fill <= ($clog2(WRITE_DEPTH) + 1)'(WRITE_DEPTH))
   else $error("entry write queue overflow");
 
   assert property (engine_valid && !lookup_busy |-> ready)
   else $error("engine operation before the clear finished");
+
+  // The engine's copy of the writers in flight and of the table reads matches the pipeline
+  // (stage 4 of an engine operation is held by the engine alone).
+  for (genvar stage = 0; stage < FLIGHT_STAGES; stage++) begin : g_copy
+    assert property (flight_writer[stage] == (pipe_valid[stage] && writes_table(pipe_kinds[stage])))
+    else $error("engine's writer flag of stage %0d differs from the pipeline", stage + 1);
+
+    assert property (flight_writer[stage] |-> flight_rows[stage] == pipe_rows[stage])
+    else $error("engine's rows of stage %0d differ from the pipeline", stage + 1);
+  end
+
+  assert property (engine_read == read_active)
+  else $error("engine's table read flag differs from the pipeline");
 
   // Two writers in flight never read the same slot.
   for (genvar first = 0; first < FLIGHT_STAGES; first++) begin : g_first
@@ -154,19 +176,25 @@ bind kt_fdb kt_fdb_chk u_fdb_chk (
     .learn_head_valid(learn_head_valid),
     .engine_valid    (engine_valid),
     .lookup_busy     (lookup.req_valid),
-    .flight_writer   (flight_writer),
-    .flight_rows     (flight_rows),
-    .view_valid      (view_valid),
-    .view_op         (view_op),
-    .view_entries    (view_entries),
-    .view_way_match  (view_way_match),
-    .view_cam_match  (view_cam_match),
+    .host_valid      (host_valid),
+    .host_load       (host_load),
+    .flight_writer   (u_engine.flight_writer),
+    .flight_rows     (u_engine.flight_rows),
+    .pipe_valid      ({u_engine.view_valid, u_pipe.p3_valid, u_pipe.p2_valid, u_pipe.p1_valid}),
+    .pipe_kinds      ({u_engine.op.kind, u_pipe.p3_op.kind, u_pipe.p2_op.kind, u_pipe.p1_op.kind}),
+    .pipe_rows       ({u_engine.op.rows, u_pipe.p3_op.rows, u_pipe.p2_op.rows, u_pipe.p1_op.rows}),
+    .engine_read     (u_engine.read_q),
+    .view_valid      (u_engine.view_valid),
+    .view_op         (u_engine.op),
+    .view_entries    (u_engine.view_entries),
+    .view_way_match  (u_engine.view_way_match),
+    .view_cam_match  (u_engine.cam_match),
     .entry_write     (entry_write),
     .age_write       (age_write),
-    .read_active     (read_active),
+    .read_active     (u_pipe.p1_valid),
     .write_fill      (u_engine.write_fill),
     .entry_next_write(u_engine.entry_next.write),
-    .cam_write       (cam_write),
+    .cam_write       (u_engine.cam_write),
     .cam_entries     (cam_entries),
     .cam_used        (cam_used),
     .busy            (busy),

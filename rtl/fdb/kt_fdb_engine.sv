@@ -11,18 +11,22 @@ module kt_fdb_engine
     input  mac_t              learn_head_mac,
     input  vid_t              learn_head_vid,
     input  logic [PORT_W-1:0] learn_head_port,
+    input  logic              learn_next_valid,  // a second request waits behind the head
+    input  mac_t              learn_next_mac,
+    input  vid_t              learn_next_vid,
+    input  logic [PORT_W-1:0] learn_next_port,
     output logic              learn_pop,
 
     // HOST COMMANDS
     input  logic                     host_valid,
     input  op_t                      host_op,
     output logic                     host_load,
-    output logic                     decided,
-    output result_e                  decided_code,
-    output logic    [LOCATION_W-1:0] decided_location,
-    output row_t                     decided_row,
-    output entry_t                   decided_entry,
-    output logic                     decided_age,
+    output logic                     decision_valid,
+    output result_e                  decision_code,
+    output logic    [LOCATION_W-1:0] decision_location,
+    output row_t                     decision_row,
+    output entry_t                   decision_entry,
+    output logic                     decision_age,
 
     // AGING
     input logic        age_enable,
@@ -30,25 +34,21 @@ module kt_fdb_engine
     input logic        age_tick_load, // the tick was written
 
     // PIPELINE
-    input  logic                             lookup_busy,
-    output logic                             engine_valid,
-    output op_t                              engine_op,
-    input  logic         [FLIGHT_STAGES-1:0] flight_writer,
-    input  rows_t        [FLIGHT_STAGES-1:0] flight_rows,
-    input  logic                             view_valid,
-    input  op_t                              view_op,
-    input  entry_t       [     NUM_WAYS-1:0] view_entries,
-    input  logic         [     NUM_WAYS-1:0] view_ages,
-    input  logic         [     NUM_WAYS-1:0] view_way_match,
-    input  logic         [    CAM_DEPTH-1:0] view_cam_match,
-    input  entry_t       [    CAM_DEPTH-1:0] cam_entries,
-    input  logic         [    CAM_DEPTH-1:0] cam_ages,
-    input  logic                             read_active,     // the way RAMs are read this cycle
-    output entry_write_t                     entry_write,
-    output age_write_t                       age_write,
-    output logic                             writes_pending,
-    output cam_write_t                       cam_write,
-    output logic                             ready,
+    input  logic                         lookup_busy,
+    output logic                         engine_valid,
+    output op_t                          engine_op,
+    input  logic                         compare_valid,      // stage 3 of the pipeline
+    input  op_t                          compare_op,
+    input  entry_t       [ NUM_WAYS-1:0] compare_entries,
+    input  logic         [ NUM_WAYS-1:0] compare_ages,
+    input  logic         [ NUM_WAYS-1:0] compare_way_match,
+    output entry_t       [CAM_DEPTH-1:0] cam_entries,
+    output logic         [CAM_DEPTH-1:0] cam_ages,
+    output logic         [CAM_DEPTH-1:0] cam_stale,          // key changed at the last edge
+    output entry_write_t                 entry_write,
+    output age_write_t                   age_write,
+    output logic                         writes_pending,
+    output logic                         ready,
 
     // COUNTS
     output logic           count_learned,
@@ -110,17 +110,28 @@ module kt_fdb_engine
 
   // CANDIDATE OPERATION
   logic e_valid;
-  op_t  e_op;
+  op_t e_op;
   logic e_free;
   logic e_load;
   logic conflict;
   logic host_turn;
+  logic host_more;
+  logic learn_more;
   logic both_waiting;
   logic others_waiting;
   logic age_turn;
   logic age_yield;
-  op_t  load_op;
-  logic learn_load;
+  op_t load_op;
+  op_t host_next;
+  logic host_take;
+  logic learn_take;
+  mac_t learn_mac;
+  vid_t learn_vid;
+  logic [PORT_W-1:0] learn_port;
+  logic issue;
+  logic [FLIGHT_STAGES-1:0] flight_writer;
+  rows_t [FLIGHT_STAGES-1:0] flight_rows;
+  logic read_q;  // the way RAMs are read this cycle
 
   always_comb begin
     conflict = 1'b0;
@@ -137,100 +148,89 @@ module kt_fdb_engine
   // so every decision works on the current contents of its slots.
   assign engine_valid = e_valid && !writes_pending && !(writes_table(e_op.kind) && conflict);
   assign engine_op = e_op;
-  assign e_free = !e_valid || (engine_valid && !lookup_busy);
+  assign issue = engine_valid && !lookup_busy;
+  assign e_free = !e_valid || issue;
+
+  // The pops are registered, so a request taken last cycle is still offered in this
+  // one, and the engine takes the one behind it (see REQUESTS BEHIND A POP).
+  assign host_more = host_valid && (!host_load || (host_op.kind == OP_FLUSH && !host_op.last));
+  assign learn_more = learn_pop ? learn_next_valid : learn_head_valid;
 
   // An aging step yields to a waiting command or learn right after another aging step,
   // so a tick of every cycle cannot starve them.
-  assign both_waiting = host_valid && learn_head_valid;
-  assign others_waiting = host_valid || learn_head_valid;
+  assign both_waiting = host_more && learn_more;
+  assign others_waiting = host_more || learn_more;
   assign age_turn = age_pending && !(age_yield && others_waiting);
   assign age_load = e_free && ready && age_turn;
-  assign host_load = e_free && ready && !age_turn && host_valid && (!learn_head_valid || host_turn);
-  assign learn_load = e_free && ready && !age_turn && learn_head_valid && !host_load;
-  assign learn_pop = learn_load;
-  assign e_load = age_load || host_load || learn_load;
+  assign host_take = e_free && ready && !age_turn && host_more && (!learn_more || host_turn);
+  assign learn_take = e_free && ready && !age_turn && learn_more && !host_take;
+  assign e_load = age_load || host_take || learn_take;
 
   always_comb begin
-    load_op = host_op;
+    load_op = host_next;
     if (age_load) begin
       load_op       = '0;
       load_op.kind  = OP_AGE;
       load_op.ready = 1'b1;
       load_op.rows  = {NUM_WAYS{age_row}};
-    end else if (learn_load) begin
+    end else if (learn_take) begin
       load_op       = '0;
       load_op.kind  = OP_LEARN;
-      load_op.mac   = learn_head_mac;
-      load_op.vid   = learn_head_vid;
-      load_op.dest  = port_mask_t'(1) << learn_head_port;
+      load_op.mac   = learn_mac;
+      load_op.vid   = learn_vid;
+      load_op.dest  = port_mask_t'(1) << learn_port;
       load_op.ready = 1'b1;
-      load_op.rows  = key_rows(learn_head_mac, learn_head_vid);
-    end
-  end
-
-  always_ff @(posedge core_clk) begin
-    if (!core_rst_n) begin
-      host_turn <= 1'b0;
-    end else if ((host_load || learn_load) && both_waiting) begin
-      host_turn <= !host_turn;
-    end
-  end
-
-  always_ff @(posedge core_clk) begin
-    if (!core_rst_n) begin
-      age_yield <= 1'b0;
-    end else if (e_load) begin
-      age_yield <= age_load;
-    end
-  end
-
-  always_ff @(posedge core_clk) begin
-    if (!core_rst_n) begin
-      e_valid <= 1'b0;
-    end else if (e_free) begin
-      e_valid <= e_load;
-    end
-  end
-
-  always_ff @(posedge core_clk) begin
-    if (e_load) begin
-      e_op <= load_op;
+      load_op.rows  = key_rows(learn_mac, learn_vid);
     end
   end
 
   // DECIDE
-  // Lookups carry the tag and the ready flag, which the engine does not need.
+  // The operation's tag and ready flag are not needed here.
   /* verilator lint_off UNUSEDSIGNAL */
-  op_t                      op;
+  op_t                           op;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                     decide;
-  logic                     way_hit;
-  logic         [WAY_W-1:0] hit_way;
-  logic                     cam_hit;
-  logic         [CAM_W-1:0] cam_hit_index;
-  entry_t                   cam_hit_entry;
-  logic                     cam_hit_age;
-  logic                     way_free_any;
-  logic         [WAY_W-1:0] way_free;
-  logic                     cam_free_any;
-  logic         [CAM_W-1:0] cam_free;
-  entry_t                   new_entry;
-  entry_t                   hit_entry;
-  logic                     hit_age;
+  logic                          view_valid;
+  entry_t       [  NUM_WAYS-1:0] view_entries;
+  logic         [  NUM_WAYS-1:0] view_ages;
+  logic         [  NUM_WAYS-1:0] view_way_match;
+  logic         [ CAM_DEPTH-1:0] view_cam_match;
+  logic         [ CAM_DEPTH-1:0] compare_cam_match;
+  logic                          decide;
+  logic         [ CAM_DEPTH-1:0] cam_match;
+  cam_write_t                    cam_write;
+  logic                          decided;
+  result_e                       decided_code;
+  logic         [LOCATION_W-1:0] decided_location;
+  row_t                          decided_row;
+  entry_t                        decided_entry;
+  logic                          decided_age;
+  logic                          way_hit;
+  logic         [     WAY_W-1:0] hit_way;
+  logic                          cam_hit;
+  logic         [     CAM_W-1:0] cam_hit_index;
+  entry_t                        cam_hit_entry;
+  logic                          cam_hit_age;
+  logic                          way_free_any;
+  logic         [     WAY_W-1:0] way_free;
+  logic                          cam_free_any;
+  logic         [     CAM_W-1:0] cam_free;
+  entry_t                        new_entry;
+  entry_t                        hit_entry;
+  logic                          hit_age;
   /* verilator lint_off UNUSEDSIGNAL */
-  entry_t                   sweep_cam;  // the key is not needed to age or flush
+  entry_t                        sweep_cam;  // the key is not needed to age or flush
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                     sweep_cam_valid;
-  logic         [CAM_W-1:0] sweep_index;
-  entry_write_t             entry_next;
-  age_write_t               age_next;
-  logic                     learned_next;
-  logic                     moved_next;
-  logic                     full_next;
-  logic         [      2:0] aged_next;
+  logic                          sweep_cam_valid;
+  logic         [     CAM_W-1:0] sweep_index;
+  entry_write_t                  entry_next;
+  age_write_t                    age_next;
+  logic                          learned_next;
+  logic                          moved_next;
+  logic                          full_next;
+  logic         [           2:0] aged_next;
 
-  assign op     = view_op;
-  assign decide = view_valid && view_op.kind != OP_LOOKUP;
+  assign decide    = view_valid;
+  assign cam_match = view_cam_match & ~cam_stale;
 
   always_comb begin
     way_hit      = |view_way_match;
@@ -249,14 +249,14 @@ module kt_fdb_engine
 
     // The CAM match is one-hot (kt_fdb_chk), so the hit is an OR of the matching slot's
     // number and contents. A priority select here is too slow for the CAM write.
-    cam_hit       = |view_cam_match;
+    cam_hit       = |cam_match;
     cam_hit_index = '0;
     cam_hit_entry = '0;
     cam_hit_age   = 1'b0;
     cam_free_any  = 1'b0;
     cam_free      = '0;
     for (int index = CAM_DEPTH - 1; index >= 0; index--) begin
-      if (view_cam_match[index]) begin
+      if (cam_match[index]) begin
         cam_hit_index = cam_hit_index | CAM_W'(index);
         cam_hit_entry = cam_hit_entry | cam_entries[index];
         cam_hit_age   = cam_hit_age | cam_ages[index];
@@ -513,7 +513,7 @@ module kt_fdb_engine
   end
 
   assign write_push     = entry_q_valid;
-  assign write_pop      = ready && write_fill != '0 && !read_active;
+  assign write_pop      = ready && write_fill != '0 && !read_q;
   assign writes_pending = write_fill != '0 || entry_q_valid;
 
   always_ff @(posedge core_clk) begin
@@ -556,6 +556,122 @@ module kt_fdb_engine
     end
   end
 
+  // REQUESTS BEHIND A POP
+  // The next row of a flush, or the learn queue's second entry.
+  always_comb begin
+    host_next = host_op;
+    if (host_load) begin
+      host_next.rows = {NUM_WAYS{host_op.rows[0] + 1'b1}};
+      host_next.last = host_op.rows[0] == row_t'(NUM_ROWS - 2);
+    end
+  end
+
+  assign learn_mac  = learn_pop ? learn_next_mac : learn_head_mac;
+  assign learn_vid  = learn_pop ? learn_next_vid : learn_head_vid;
+  assign learn_port = learn_pop ? learn_next_port : learn_head_port;
+
+  // CANDIDATE REGISTERS
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      host_load <= 1'b0;
+      learn_pop <= 1'b0;
+    end else if (e_load || host_load || learn_pop) begin
+      host_load <= host_take;
+      learn_pop <= learn_take;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      host_turn <= 1'b0;
+    end else if ((host_take || learn_take) && both_waiting) begin
+      host_turn <= !host_turn;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      age_yield <= 1'b0;
+    end else if (e_load) begin
+      age_yield <= age_load;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      e_valid <= 1'b0;
+    end else if (e_free) begin
+      e_valid <= e_load;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (e_load) begin
+      e_op <= load_op;
+    end
+  end
+
+  // OPERATIONS IN FLIGHT
+  // A copy of the pipeline's writers and reads, so that starting an operation and
+  // popping a request depend on no input of the engine.
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      flight_writer <= '0;
+    end else if (issue || flight_writer != '0) begin
+      flight_writer <= {flight_writer[FLIGHT_STAGES-2:0], issue && writes_table(engine_op.kind)};
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (issue) begin
+      flight_rows[0] <= engine_op.rows;
+    end
+  end
+
+  for (genvar stage = 1; stage < FLIGHT_STAGES; stage++) begin : g_flight
+    always_ff @(posedge core_clk) begin
+      if (flight_writer[stage-1]) begin
+        flight_rows[stage] <= flight_rows[stage-1];
+      end
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      read_q <= 1'b0;
+    end else if (lookup_busy || engine_valid || read_q) begin
+      read_q <= lookup_busy || engine_valid;
+    end
+  end
+
+  // STAGE 4 VIEW
+  // The engine keeps its own copy of the pipeline's stage 4 and compares the CAM
+  // itself, so that the decision starts from registers of the engine.
+  always_comb begin
+    for (int index = 0; index < CAM_DEPTH; index++) begin
+      compare_cam_match[index] = cam_entries[index].valid &&
+          cam_entries[index].mac == compare_op.mac && cam_entries[index].vid == compare_op.vid;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      view_valid <= 1'b0;
+    end else if (compare_valid || view_valid) begin
+      view_valid <= compare_valid && compare_op.kind != OP_LOOKUP;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (compare_valid && compare_op.kind != OP_LOOKUP) begin
+      op             <= compare_op;
+      view_entries   <= compare_entries;
+      view_ages      <= compare_ages;
+      view_way_match <= compare_way_match;
+      view_cam_match <= compare_cam_match;
+    end
+  end
+
   // COUNTS
   logic cam_insert;
   logic cam_remove;
@@ -582,6 +698,73 @@ module kt_fdb_engine
       cam_used <= '0;
     end else if (cam_insert || cam_remove) begin
       cam_used <= cam_insert ? cam_used + 1'b1 : cam_used - 1'b1;
+    end
+  end
+
+  // CAM
+  // The CAM is written at the end of the decision cycle, so the next decision sees the
+  // write. Its match was taken a cycle earlier, so a slot whose key changed at the last
+  // edge is masked, for the decision here and for lookups in the pipeline.
+  logic   [CAM_DEPTH-1:0] cam_valid;
+  entry_t [CAM_DEPTH-1:0] cam_data;
+  logic                   stale_next;
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      cam_valid <= '0;
+    end else if (cam_write.entry_write) begin
+      cam_valid[cam_write.index] <= cam_write.entry.valid;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (cam_write.entry_write) begin
+      cam_data[cam_write.index] <= cam_write.entry;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      cam_ages <= '0;
+    end else if (cam_write.age_write) begin
+      cam_ages[cam_write.index] <= cam_write.age;
+    end
+  end
+
+  always_comb begin
+    for (int index = 0; index < CAM_DEPTH; index++) begin
+      cam_entries[index]       = cam_data[index];
+      cam_entries[index].valid = cam_valid[index];
+    end
+  end
+
+  assign stale_next = cam_write.entry_write && cam_write.key_changed;
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      cam_stale <= '0;
+    end else if (stale_next || cam_stale != '0) begin
+      cam_stale <= stale_next ? CAM_DEPTH'(1) << cam_write.index : '0;
+    end
+  end
+
+  // DECISION FOR THE HOST
+  // Registered, so the decide stage does not run on into the host sequencer.
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      decision_valid <= 1'b0;
+    end else if (decided || decision_valid) begin
+      decision_valid <= decided;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (decided) begin
+      decision_code     <= decided_code;
+      decision_location <= decided_location;
+      decision_row      <= decided_row;
+      decision_entry    <= decided_entry;
+      decision_age      <= decided_age;
     end
   end
 

@@ -60,6 +60,7 @@ module kt_fdb_host
   logic                         take;
   logic                         flush;
   logic                         read_ok;
+  logic                         ready_q;  // the engine's ready, a cycle late
 
   // COMMAND CHECK
   assign read_ok = cmd_location < LOCATION_CAM ||
@@ -74,8 +75,7 @@ module kt_fdb_host
     endcase
   end
 
-  assign take  = cmd_start && state == HOST_IDLE && ready;
-  assign busy  = state != HOST_IDLE || !ready;
+  assign take  = cmd_start && state == HOST_IDLE && ready_q;
   assign flush = code == CMD_FLUSH_ALL || code == CMD_FLUSH_PORT;
 
   // SEQUENCE
@@ -115,6 +115,14 @@ module kt_fdb_host
       location <= cmd_location;
       port     <= cmd_port;
       entry    <= staged;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      ready_q <= 1'b0;
+    end else if (ready != ready_q) begin
+      ready_q <= ready;
     end
   end
 
@@ -169,14 +177,26 @@ module kt_fdb_host
   row_t                     held_row;
   entry_t                   held_entry;
   logic                     held_age;
+  logic                     finish;
 
-  assign finished = (state == HOST_SETTLE && !writes_pending) || (take && !command_ok);
+  assign busy   = state != HOST_IDLE || !ready_q;
+  assign finish = (state == HOST_SETTLE && !writes_pending) || (take && !command_ok);
 
   always_ff @(posedge core_clk) begin
     if (!core_rst_n) begin
       done <= 1'b0;
-    end else if (finished || take) begin
-      done <= finished;
+    end else if (finish || take) begin
+      done <= finish;
+    end
+  end
+
+  // The event pulse comes with DONE rather than a cycle ahead of it, to keep the
+  // command decode off the register block's event flops.
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      finished <= 1'b0;
+    end else if (finish || finished) begin
+      finished <= finish;
     end
   end
 

@@ -16,6 +16,10 @@ module kt_fdb_learn_queue
     output mac_t              head_mac,
     output vid_t              head_vid,
     output logic [PORT_W-1:0] head_port,
+    output logic              next_valid,  // a second request waits behind the head
+    output mac_t              next_mac,
+    output vid_t              next_vid,
+    output logic [PORT_W-1:0] next_port,
     input  logic              pop
 );
 
@@ -34,7 +38,9 @@ module kt_fdb_learn_queue
   logic                     full;
   logic                     accept;
 
-  assign full   = fill == (POINTER_W + 1)'(LEARN_DEPTH);
+  // The engine takes the head a cycle before its registered pop arrives, so a head
+  // that is being popped no longer counts as waiting.
+  assign full   = fill == (POINTER_W + 1)'(LEARN_DEPTH) && !pop;
   assign accept = push && !full;
 
   always_ff @(posedge core_clk) begin
@@ -80,5 +86,15 @@ module kt_fdb_learn_queue
   assign head_mac   = slots[read_pointer].mac;
   assign head_vid   = slots[read_pointer].vid;
   assign head_port  = slots[read_pointer].port;
+
+  // The engine's pop is registered, so it takes the second request while the head's
+  // pop is on its way.
+  logic [POINTER_W-1:0] next_pointer;
+
+  assign next_pointer = read_pointer + 1'b1;
+  assign next_valid   = fill > (POINTER_W + 1)'(1);
+  assign next_mac     = slots[next_pointer].mac;
+  assign next_vid     = slots[next_pointer].vid;
+  assign next_port    = slots[next_pointer].port;
 
 endmodule

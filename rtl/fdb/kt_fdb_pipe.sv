@@ -11,24 +11,20 @@ module kt_fdb_pipe
     input op_t  op,
 
     // WRITES FROM THE ENGINE
-    input  entry_write_t entry_write,
-    input  age_write_t   age_write,
-    output logic         read_active,
-    input  cam_write_t   cam_write,
+    input entry_write_t entry_write,
+    input age_write_t   age_write,
 
-    // OPERATIONS IN FLIGHT
-    output logic  [FLIGHT_STAGES-1:0] flight_writer,
-    output rows_t [FLIGHT_STAGES-1:0] flight_rows,
+    // CAM, HELD BY THE ENGINE
+    input entry_t [CAM_DEPTH-1:0] cam_entries,
+    input logic   [CAM_DEPTH-1:0] cam_ages,
+    input logic   [CAM_DEPTH-1:0] cam_stale,    // key changed at the last edge
 
-    // STAGE 4 VIEW FOR THE ENGINE
-    output logic                   view_valid,
-    output op_t                    view_op,
-    output entry_t [ NUM_WAYS-1:0] view_entries,
-    output logic   [ NUM_WAYS-1:0] view_ages,
-    output logic   [ NUM_WAYS-1:0] view_way_match,
-    output logic   [CAM_DEPTH-1:0] view_cam_match,
-    output entry_t [CAM_DEPTH-1:0] cam_entries,
-    output logic   [CAM_DEPTH-1:0] cam_ages,
+    // STAGE 3 FOR THE ENGINE
+    output logic                  compare_valid,
+    output op_t                   compare_op,
+    output entry_t [NUM_WAYS-1:0] compare_entries,
+    output logic   [NUM_WAYS-1:0] compare_ages,
+    output logic   [NUM_WAYS-1:0] compare_way_match,
 
     // LOOKUP RESULT
     output logic                   rsp_valid,
@@ -59,8 +55,6 @@ module kt_fdb_pipe
 
   entry_t [NUM_WAYS-1:0] p2_entries;
   logic   [NUM_WAYS-1:0] p2_ages;
-
-  assign read_active = p1_valid;
 
   // The engine writes an entry only in a cycle without a read, except while the table
   // is cleared after reset, when every lookup misses anyway.
@@ -151,106 +145,21 @@ module kt_fdb_pipe
 
   // The CAM is compared late, one cycle before the engine decides, so only the
   // write of the cycle just before can make a match stale.
-  logic   [CAM_DEPTH-1:0] cam_valid;
-  entry_t [CAM_DEPTH-1:0] cam_data;
-
   always_comb begin
     for (int index = 0; index < CAM_DEPTH; index++) begin
-      p3_cam_match[index] = cam_valid[index] && cam_data[index].mac == p3_op.mac &&
-                            cam_data[index].vid == p3_op.vid;
+      p3_cam_match[index] = cam_entries[index].valid && cam_entries[index].mac == p3_op.mac &&
+                            cam_entries[index].vid == p3_op.vid;
     end
   end
 
-  // STAGE 4: CAM MATCH AND ENGINE VIEW
-  logic                   p4_valid;
-  op_t                    p4_op;
-  entry_t [ NUM_WAYS-1:0] p4_entries;
-  logic   [ NUM_WAYS-1:0] p4_ages;
-  logic   [ NUM_WAYS-1:0] p4_way_match;
-  logic   [CAM_DEPTH-1:0] p4_cam_match;
+  assign compare_valid     = p3_valid;
+  assign compare_op        = p3_op;
+  assign compare_entries   = p3_entries;
+  assign compare_ages      = p3_ages;
+  assign compare_way_match = p3_way_match;
 
-  always_ff @(posedge core_clk) begin
-    if (!core_rst_n) begin
-      p4_valid <= 1'b0;
-    end else if (p3_valid || p4_valid) begin
-      p4_valid <= p3_valid;
-    end
-  end
-
-  always_ff @(posedge core_clk) begin
-    if (p3_valid) begin
-      p4_op        <= p3_op;
-      p4_entries   <= p3_entries;
-      p4_ages      <= p3_ages;
-      p4_way_match <= p3_way_match;
-      p4_cam_match <= p3_cam_match;
-    end
-  end
-
-  // CAM slot that changed key at the last edge
-  // The slot is registered one-hot, so the mask in front of the engine needs no decode.
-  logic [CAM_DEPTH-1:0] stale_mask;
-  logic                 stale_next;
-
-  assign stale_next = cam_write.entry_write && cam_write.key_changed;
-
-  always_ff @(posedge core_clk) begin
-    if (!core_rst_n) begin
-      stale_mask <= '0;
-    end else if (stale_next || stale_mask != '0) begin
-      stale_mask <= stale_next ? CAM_DEPTH'(1) << cam_write.index : '0;
-    end
-  end
-
-  assign view_valid = p4_valid;
-  assign view_op = p4_op;
-  assign view_entries = p4_entries;
-  assign view_ages = p4_ages;
-  assign view_way_match = p4_way_match;
-  assign view_cam_match = p4_cam_match & ~stale_mask;
-
-  assign flight_writer = {
-    p4_valid && writes_table(p4_op.kind),
-    p3_valid && writes_table(p3_op.kind),
-    p2_valid && writes_table(p2_op.kind),
-    p1_valid && writes_table(p1_op.kind)
-  };
-  assign flight_rows = {p4_op.rows, p3_op.rows, p2_op.rows, p1_op.rows};
-
-  // CAM STORAGE
-  logic [CAM_DEPTH-1:0] cam_age;
-
-  always_ff @(posedge core_clk) begin
-    if (!core_rst_n) begin
-      cam_valid <= '0;
-    end else if (cam_write.entry_write) begin
-      cam_valid[cam_write.index] <= cam_write.entry.valid;
-    end
-  end
-
-  always_ff @(posedge core_clk) begin
-    if (cam_write.entry_write) begin
-      cam_data[cam_write.index] <= cam_write.entry;
-    end
-  end
-
-  always_ff @(posedge core_clk) begin
-    if (!core_rst_n) begin
-      cam_age <= '0;
-    end else if (cam_write.age_write) begin
-      cam_age[cam_write.index] <= cam_write.age;
-    end
-  end
-
-  always_comb begin
-    for (int index = 0; index < CAM_DEPTH; index++) begin
-      cam_entries[index]       = cam_data[index];
-      cam_entries[index].valid = cam_valid[index];
-    end
-  end
-  assign cam_ages = cam_age;
-
-  // STAGE 5: WAY AND CAM SELECT
+  // STAGE 4: CAM MATCH
+  // Only lookups go on from here, with their way hit already reduced.
   typedef struct packed {
     logic       hit;
     port_mask_t dest;
@@ -258,34 +167,64 @@ module kt_fdb_pipe
     logic       age;
   } found_t;
 
-  logic               p4_lookup;
-  found_t             way_found;
-  found_t             cam_found;
-  logic               p5_valid;
-  logic   [TAG_W-1:0] p5_tag;
-  logic               p5_ready;
-  found_t             p5_way;
-  found_t             p5_cam;
+  logic                   p3_lookup;
+  found_t                 way_found;
+  logic                   p4_valid;
+  logic   [    TAG_W-1:0] p4_tag;
+  logic                   p4_ready;
+  found_t                 p4_way;
+  logic   [CAM_DEPTH-1:0] p4_cam_match;
 
-  assign p4_lookup = p4_valid && p4_op.kind == OP_LOOKUP;
+  assign p3_lookup = p3_valid && p3_op.kind == OP_LOOKUP;
 
   always_comb begin
     way_found = '0;
-    cam_found = '0;
     for (int way = 0; way < NUM_WAYS; way++) begin
-      if (p4_way_match[way]) begin
+      if (p3_way_match[way]) begin
         way_found.hit       = 1'b1;
-        way_found.dest      = way_found.dest | p4_entries[way].dest;
-        way_found.is_static = way_found.is_static | p4_entries[way].is_static;
-        way_found.age       = way_found.age | p4_ages[way];
+        way_found.dest      = way_found.dest | p3_entries[way].dest;
+        way_found.is_static = way_found.is_static | p3_entries[way].is_static;
+        way_found.age       = way_found.age | p3_ages[way];
       end
     end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      p4_valid <= 1'b0;
+    end else if (p3_lookup || p4_valid) begin
+      p4_valid <= p3_lookup;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (p3_lookup) begin
+      p4_tag       <= p3_op.tag;
+      p4_ready     <= p3_op.ready;
+      p4_way       <= way_found;
+      p4_cam_match <= p3_cam_match;
+    end
+  end
+
+  // STAGE 5: WAY AND CAM SELECT
+  logic   [CAM_DEPTH-1:0] cam_match;
+  found_t                 cam_found;
+  logic                   p5_valid;
+  logic   [    TAG_W-1:0] p5_tag;
+  logic                   p5_ready;
+  found_t                 p5_way;
+  found_t                 p5_cam;
+
+  assign cam_match = p4_cam_match & ~cam_stale;
+
+  always_comb begin
+    cam_found = '0;
     for (int index = 0; index < CAM_DEPTH; index++) begin
-      if (view_cam_match[index]) begin
+      if (cam_match[index]) begin
         cam_found.hit       = 1'b1;
-        cam_found.dest      = cam_found.dest | cam_data[index].dest;
-        cam_found.is_static = cam_found.is_static | cam_data[index].is_static;
-        cam_found.age       = cam_found.age | cam_age[index];
+        cam_found.dest      = cam_found.dest | cam_entries[index].dest;
+        cam_found.is_static = cam_found.is_static | cam_entries[index].is_static;
+        cam_found.age       = cam_found.age | cam_ages[index];
       end
     end
   end
@@ -293,16 +232,16 @@ module kt_fdb_pipe
   always_ff @(posedge core_clk) begin
     if (!core_rst_n) begin
       p5_valid <= 1'b0;
-    end else if (p4_lookup || p5_valid) begin
-      p5_valid <= p4_lookup;
+    end else if (p4_valid || p5_valid) begin
+      p5_valid <= p4_valid;
     end
   end
 
   always_ff @(posedge core_clk) begin
-    if (p4_lookup) begin
-      p5_tag   <= p4_op.tag;
-      p5_ready <= p4_op.ready;
-      p5_way   <= way_found;
+    if (p4_valid) begin
+      p5_tag   <= p4_tag;
+      p5_ready <= p4_ready;
+      p5_way   <= p4_way;
       p5_cam   <= cam_found;
     end
   end

@@ -139,11 +139,34 @@ module kt_fdb_regs
     end
   end
 
-  assign cmd_start    = write && regs.addr == COMMAND;
-  assign cmd_code     = command_e'(command_word[3:0]);
-  assign cmd_location = command_word[6:4];
-  assign cmd_port     = command_word[11:8];
-  assign cmd_row      = command_word[27:16];
+  // COMMAND
+  // The command is registered on its way to the sequencer. One written while BUSY is
+  // set is dropped here, and STATUS reads as busy from the cycle after the write on.
+  logic command_write;
+
+  assign command_write = write && regs.addr == COMMAND;
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      cmd_start <= 1'b0;
+    end else if (command_write || cmd_start) begin
+      cmd_start <= command_write && !busy && !cmd_start;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      cmd_code     <= CMD_NONE;
+      cmd_location <= '0;
+      cmd_port     <= '0;
+      cmd_row      <= '0;
+    end else if (command_write) begin
+      cmd_code     <= command_e'(command_word[3:0]);
+      cmd_location <= command_word[6:4];
+      cmd_port     <= command_word[11:8];
+      cmd_row      <= command_word[27:16];
+    end
+  end
 
   // COUNTERS
   logic [NUM_COUNTERS-1:0][COUNT_W-1:0] counters;
@@ -156,12 +179,23 @@ module kt_fdb_regs
   assign increments[COUNT_LEARN_DROPS] = {2'd0, count_learn_drop};
   assign increments[COUNT_TABLE_FULL]  = {2'd0, count_table_full};
 
+  // The counts are registered first, so the 48-bit adders start from a flop.
+  logic [NUM_COUNTERS-1:0][2:0] increments_q;
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      increments_q <= '0;
+    end else if (increments != '0 || increments_q != '0) begin
+      increments_q <= increments;
+    end
+  end
+
   for (genvar index = 0; index < NUM_COUNTERS; index++) begin : g_counter
     always_ff @(posedge core_clk) begin
       if (!core_rst_n) begin
         counters[index] <= '0;
-      end else if (increments[index] != '0) begin
-        counters[index] <= counters[index] + COUNT_W'(increments[index]);
+      end else if (increments_q[index] != '0) begin
+        counters[index] <= counters[index] + COUNT_W'(increments_q[index]);
       end
     end
   end
@@ -197,20 +231,24 @@ module kt_fdb_regs
         ENTRY_DEST:    read_data = dest_q;
         COMMAND:       read_data = '0;
         STATUS: begin
-          read_data[0]     = busy;
-          read_data[1]     = done;
-          read_data[7:4]   = result_code;
-          read_data[10:8]  = result_location;
-          read_data[27:16] = result_row;
+          read_data[0] = busy || cmd_start;
+          read_data[1] = done && !cmd_start;
+          if (!cmd_start) begin
+            read_data[7:4]   = result_code;
+            read_data[10:8]  = result_location;
+            read_data[27:16] = result_row;
+          end
         end
-        RESULT_MAC_LO: read_data = result_entry.mac[31:0];
-        RESULT_MAC_HI: read_data = {16'd0, result_entry.mac[47:32]};
-        RESULT_VID:    read_data = {20'd0, result_entry.vid};
+        RESULT_MAC_LO: read_data = cmd_start ? '0 : result_entry.mac[31:0];
+        RESULT_MAC_HI: read_data = cmd_start ? '0 : {16'd0, result_entry.mac[47:32]};
+        RESULT_VID:    read_data = cmd_start ? '0 : {20'd0, result_entry.vid};
         RESULT_DEST: begin
-          read_data[MAX_PORTS:0] = result_entry.dest;
-          read_data[16]          = result_entry.is_static;
-          read_data[17]          = result_entry.valid;
-          read_data[18]          = result_age;
+          if (!cmd_start) begin
+            read_data[MAX_PORTS:0] = result_entry.dest;
+            read_data[16]          = result_entry.is_static;
+            read_data[17]          = result_entry.valid;
+            read_data[18]          = result_age;
+          end
         end
         CAM_USED:      read_data = 32'(cam_used);
         default:       decoded = 1'b0;
