@@ -173,3 +173,159 @@ Units and interfaces
    * - Lock state
      - a ``time_locked`` level from each ``kt_rx_mm`` and ``kt_tx_mm``, synchronized to
        the core, to ``kt_time``
+
+Core time unit
+--------------
+
+``kt_time`` keeps the clock, drives ``kt_time_if`` and ``pps``, collects the two-step
+stamps and answers the time window. It has three blocks and a bound checker.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``kt_time_clock``
+     - PTP clock, time bus, step pulse, marks and ``pps``
+   * - ``kt_time_two_step``
+     - One holding register per port, round robin, FIFO of 16 entries in a ``kt_ram_1r1w``
+   * - ``kt_time_regs``
+     - Window registers, commands, lock bits and interrupt events
+   * - ``kt_time_chk``
+     - Bus values advance by the increment, nanoseconds below 10^9, marks held between
+       toggles and equal to the bus value they were loaded with, FIFO count within 16, no
+       read of an empty FIFO and no write to a full one
+
+Clock pipeline
+~~~~~~~~~~~~~~
+
+We build ``T`` as the sum of two parts. ``U`` starts at zero at reset, adds the
+increment at every edge and is never stepped. ``D`` is the sum of all steps and changes
+only at a step. The loop that must close in one cycle therefore holds only the adds of the
+increment, and a step adds nothing to it. ``T = U + D`` is formed in an output stage with
+one normalisation, and a step is added to ``D`` with one normalisation.
+
+``U`` runs ahead of ``T``, so that ``T(n)`` is in a register right after edge ``n`` and
+``pps`` can rise at that edge. The fraction runs two edges ahead and the nanoseconds one.
+Their reset values are those of ``U(2)`` and ``U(1)`` at the reset increment, so the clock
+reads the increment after the first edge that samples ``core_rst_n`` high.
+
+.. list-table:: Contents of each stage after edge ``n``
+   :header-rows: 1
+
+   * - Stage
+     - Holds
+   * - Fraction
+     - Fraction of ``U(n+2)``, its carry into the nanoseconds, and the whole nanoseconds of
+       that update's increment
+   * - Nanoseconds
+     - ``U(n+1)``: nanoseconds, nanoseconds left in its second, seconds and seconds plus
+       one, and the seconds of ``U(n+1) + D`` with and without the carry of the output stage
+   * - Output
+     - ``T(n)``
+   * - Bus
+     - ``T(n-1)``, then ``T(n-2)`` on ``now``
+
+The nanosecond stage adds at most 256 ns a cycle. It keeps the nanoseconds left in the
+second in a register of their own, so the rollover is a compare of that register with the
+add of the cycle, and every wide add starts from registers. The output stage adds the
+nanoseconds of ``U`` and ``D`` together with a second adder that already subtracts 10^9,
+whose carry chooses between them and between the two seconds sums prepared a cycle
+earlier.
+
+The window's request reaches the unit one edge after the AXI4-Lite handshake, at edge
+``W+1``, because the host raises it at the handshake edge (``doc/host.rst``). The command
+is registered there. ``APPLY_INC`` changes the increment that the fraction stage adds at
+``W+2``, which is the update of ``U(W+4)``, and the nanosecond stage follows at ``W+3``.
+``APPLY_STEP`` forms the sums of ``D`` and the step at ``W+2``, normalises them into ``D``
+at ``W+3``, and the output stage uses the new ``D`` at ``W+4``. The step pulse follows the
+value through the two bus registers and marks ``now`` after ``W+6``. The step registers
+are read at ``W+2``, and a refused step is decided at ``W+1`` from ``TIME_STEP_NS``.
+The host samples the answer at ``W+2`` and completes the write response before it accepts
+another access, so the next request reaches the unit at ``W+6`` or later and no step
+overlaps the one before.
+
+``pps`` compares the seconds of the new ``T(n)`` with those of ``T(n-1)`` in the output
+stage and rises at edge ``n``. ``PPS_WIDTH`` is read at the rise, and a new width does not
+change a pulse that is already running. ``PPS`` of the window's events pulses in the cycle
+in which ``pps`` rose, and a restart while it is high gives no event.
+
+The mark period counts from reset. The first mark flips ``mark_toggle`` at the 97th edge
+that samples ``core_rst_n`` high and every 97 edges after that. ``mark`` loads the value
+that ``now`` loads at the same edge.
+
+Synthesized alone for ASAP7 at the slow corner at 6 ports, with half the core period
+outside the unit on its ports to other units, the unit has 12,488 cells, 3,341 of them
+flops, and meets the 2,778 ps clock with 4 ps to spare by the synthesis estimate. The
+synthesis trades spare time for area and reports that a build for speed would have about
+960 ps to spare. There is no make target for this run yet: it used the synthesis step of
+the layout flow by hand, with the unit wrapped by ``syn/layout/flat_ports.py``, because the
+unit has no entry in the layouts of ``make pnr``. No layout has been run.
+
+Window timing
+~~~~~~~~~~~~~
+
+Most accesses are answered in the cycle after the request. A read of ``TIME_NOW_FRAC``
+waits until ``T(R+4)`` is in the output register and is answered four cycles after the
+request. The nanoseconds and seconds are latched at the same edge. A read of
+``TWO_STEP_POP`` is answered two cycles after the request, when the entry has been read
+from the RAM. A pop of an empty FIFO latches a stamp of zero, so the stamp registers then
+read 0. The lock bits of ``TIME_STATUS`` are registered once, and ``LOCK_LOST`` pulses once
+in each cycle in which one or more of them fell.
+
+Two-step entries
+~~~~~~~~~~~~~~~~
+
+A port's ``ready`` is high while its holding register is empty, and an entry moves to the
+holding register on ``valid`` and ``ready``. Each cycle the arbiter takes one full holding
+register, searching from the port after the one it served last, and writes the entry to
+the FIFO or drops it. A port is served at least once every ``NUM_PORTS`` cycles. The push
+is decided on the count before a pop at the same edge, so an entry that meets a full FIFO
+is dropped even if a pop frees a place at that edge. ``TWO_STEP_OVERFLOW`` pulses once for
+each dropped entry, and a drop in the cycle of ``CLEAR_OVERFLOW`` leaves ``OVERFLOW`` set.
+
+Testbench
+~~~~~~~~~
+
+The testbench in ``dv/tb/time`` (``make test-time``) drives ``kt_time`` at 6 ports on its
+register bus, its two-step interfaces and its lock inputs, with the checker bound. Its
+model keeps the time as one count of 2^-32 ns modulo 2^48 seconds and follows the window's
+rules edge by edge: effects at ``W+4`` with ``W`` one edge before the sampled request,
+``T(R+4)`` for reads, ``now`` equal to ``T(n-2)``, the step pulse, the marks and ``pps``.
+Every cycle of every test compares ``now``, ``step``, ``mark_toggle``, ``mark`` and
+``pps`` with the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``clock``
+     - Reset values, strobed writes and field widths, writes to read-only registers,
+       undecoded offsets, atomic reads of the time, marks over 1,500 cycles
+   * - ``rate``
+     - Increments of 3.5 ns, 0.25 ns, the largest, zero and 6.4 ns, an increment and a step
+       in one command, a rate change at a second boundary, 20 random increments
+   * - ``step``
+     - Steps forward, of -1.5 s, with a carry of the nanoseconds, the largest positive and
+       negative, across a second both ways, below zero, refused with 10^9 and 2^30 - 1 ns
+       and the flag cleared by the next step, 60 random steps around second boundaries
+   * - ``pps``
+     - Widths of 5, 1, 0, 40 and 300 cycles, a second change while ``pps`` is high, steps
+       that change the seconds, and a ``PPS`` event for each rise
+   * - ``fifo``
+     - One port: 16 entries kept and 3 dropped, the drops counter, ``OVERFLOW`` and its
+       clear, events 0 and 1, a pop of an empty FIFO, pushes and pops in turn
+   * - ``round_robin``
+     - Every port at once: each run of ``NUM_PORTS`` entries has every port once in port
+       order, each port's entries in order, 24 entries into 16 places with the first of
+       each port kept, and a long run with pops going on
+   * - ``lock``
+     - ``TIME_STATUS`` from the lock inputs, one ``LOCK_LOST`` event for falls in one cycle
+       and one for each fall apart, none for a rise
+   * - ``reset``
+     - A reset during a time read, a rate, a step and pending entries, a read and a step
+       command in the first cycle after a reset, a reset between a step command and its edge
+   * - ``rollover``
+     - At the largest increment, 3.9 million cycles until ``U`` rolls into its second
+       second, with a step timed to take effect at that very edge

@@ -71,38 +71,13 @@ module kt_time_clock
     end
   end
 
-  // NANOSECOND STAGE
-  // After edge n: U(n + 1). The rollover is the carry of a second adder that already
-  // subtracts a second, so no compare follows the add.
-  logic [FRAC_W-1:0] u_frac_q;
-  logic [  NS_W-1:0] u_ns_q;
-  logic [ SEC_W-1:0] u_sec_q;
-  logic [  NS_W-1:0] u_sum;
-  logic [  NS_W+1:0] u_over;
-  logic              u_roll;
-
-  assign u_sum  = u_ns_q + NS_W'(add_ns_q) + NS_W'(carry_q);
-  assign u_over = (NS_W + 2)'(u_ns_q) + (NS_W + 2)'(add_ns_q) + (NS_W + 2)'(carry_q) + NS_OVER;
-  assign u_roll = u_over[NS_W+1];
-
-  always_ff @(posedge core_clk) begin
-    if (!core_rst_n) begin
-      u_frac_q <= DEFAULT_INC_FRAC;
-      u_ns_q   <= NS_W'(DEFAULT_INC_NS);
-      u_sec_q  <= '0;
-    end else begin
-      u_frac_q <= frac_q;
-      u_ns_q   <= u_roll ? u_over[NS_W-1:0] : u_sum;
-      u_sec_q  <= u_roll ? u_sec_q + SEC_W'(1) : u_sec_q;
-    end
-  end
-
   // STEP
   // A step is added to D over two cycles: the sums at the first edge, the normalisation at
   // the second. D then holds the new value for the output stage at the edge after, which
   // is the third edge after apply_step.
   logic [ NS_W-1:0] d_ns_q;
   logic [SEC_W-1:0] d_sec_q;
+  logic [SEC_W-1:0] d_sec_next;
   logic             step_sum_q;
   logic             step_load_q;
   logic [ NS_W-1:0] step_ns_sum_q;
@@ -112,6 +87,7 @@ module kt_time_clock
   logic             step_carry;
 
   assign step_carry = step_ns_over_q[NS_W+1];
+  assign d_sec_next = !step_sum_q ? d_sec_q : step_carry ? step_sec_carry_q : step_sec_sum_q;
 
   always_ff @(posedge core_clk) begin
     if (!core_rst_n) begin
@@ -143,40 +119,89 @@ module kt_time_clock
       d_sec_q <= '0;
     end else if (step_sum_q) begin
       d_ns_q  <= step_carry ? step_ns_over_q[NS_W-1:0] : step_ns_sum_q;
-      d_sec_q <= step_carry ? step_sec_carry_q : step_sec_sum_q;
+      d_sec_q <= d_sec_next;
+    end
+  end
+
+  // NANOSECOND STAGE
+  // After edge n: U(n + 1). The nanoseconds left in U's second are kept beside its
+  // nanoseconds, so the rollover is a short compare with the add of this cycle and every
+  // wide add hangs off a register. The seconds of U(n + 1) + D are summed here as well,
+  // with and without the carry of the output stage's normalisation.
+  logic [FRAC_W-1:0] u_frac_q;
+  logic [  NS_W-1:0] u_ns_q;
+  logic [  NS_W-1:0] u_left_q;  // nanoseconds left in the second, less one
+  logic [ SEC_W-1:0] u_sec_q;
+  logic [ SEC_W-1:0] u_sec_next_q;  // u_sec_q + 1
+  logic [ SEC_W-1:0] ud_sec_q;
+  logic [ SEC_W-1:0] ud_sec_carry_q;
+  logic [INC_NS_W:0] u_add;
+  logic              u_roll;
+  logic [ SEC_W-1:0] u_sec_new;
+  logic [ SEC_W-1:0] ud_sec_zero;
+  logic [ SEC_W-1:0] ud_sec_one;
+  logic [ SEC_W-1:0] ud_sec_two;
+
+  assign u_add       = (INC_NS_W + 1)'(add_ns_q) + (INC_NS_W + 1)'(carry_q);
+  assign u_roll      = u_left_q < NS_W'(u_add);
+  assign u_sec_new   = u_roll ? u_sec_next_q : u_sec_q;
+
+  // The rollover only selects among sums that are formed from registers.
+  assign ud_sec_zero = u_sec_q + d_sec_next;
+  assign ud_sec_one  = u_sec_q + d_sec_next + SEC_W'(1);
+  assign ud_sec_two  = u_sec_q + d_sec_next + SEC_W'(2);
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      u_frac_q       <= DEFAULT_INC_FRAC;
+      u_ns_q         <= NS_W'(DEFAULT_INC_NS);
+      u_left_q       <= NS_PER_SEC - NS_W'(DEFAULT_INC_NS) - NS_W'(1);
+      u_sec_q        <= '0;
+      u_sec_next_q   <= SEC_W'(1);
+      ud_sec_q       <= '0;
+      ud_sec_carry_q <= SEC_W'(1);
+    end else begin
+      u_frac_q       <= frac_q;
+      u_ns_q         <= u_roll ? u_ns_q + NS_W'(u_add) - NS_PER_SEC : u_ns_q + NS_W'(u_add);
+      u_left_q       <= u_roll ? u_left_q - NS_W'(u_add) + NS_PER_SEC : u_left_q - NS_W'(u_add);
+      u_sec_q        <= u_sec_new;
+      u_sec_next_q   <= u_roll ? u_sec_next_q + SEC_W'(1) : u_sec_next_q;
+      ud_sec_q       <= u_roll ? ud_sec_one : ud_sec_zero;
+      ud_sec_carry_q <= u_roll ? ud_sec_two : ud_sec_one;
     end
   end
 
   // OUTPUT STAGE
   // T(n) = U(n) + D at edge n, with one normalisation.
-  ptp_time_t             time_q;
-  logic      [ NS_W-1:0] t_sum;
-  logic      [ NS_W+1:0] t_over;
-  logic                  t_wrap;
-  logic      [SEC_W-1:0] t_sec;
-  logic      [SEC_W-1:0] t_sec_carry;
-  logic                  second_change;
+  ptp_time_t            time_q;
+  logic      [NS_W-1:0] t_sum;
+  logic      [NS_W+1:0] t_over;
+  logic                 t_wrap;
+  logic                 second_change;
 
   assign t_sum         = u_ns_q + d_ns_q;
   assign t_over        = (NS_W + 2)'(u_ns_q) + (NS_W + 2)'(d_ns_q) + NS_OVER;
   assign t_wrap        = t_over[NS_W+1];
-  assign t_sec         = u_sec_q + d_sec_q;
-  assign t_sec_carry   = u_sec_q + d_sec_q + SEC_W'(1);
 
   // Both candidate seconds are compared with the last ones while the wrap is decided.
-  assign second_change = t_wrap ? (t_sec_carry != time_q.sec) : (t_sec != time_q.sec);
+  assign second_change = t_wrap ? (ud_sec_carry_q != time_q.sec) : (ud_sec_q != time_q.sec);
 
   always_ff @(posedge core_clk) begin
     if (!core_rst_n) begin
       time_q <= '0;
     end else begin
-      time_q.sec  <= t_wrap ? t_sec_carry : t_sec;
+      time_q.sec  <= t_wrap ? ud_sec_carry_q : ud_sec_q;
       time_q.ns   <= t_wrap ? t_over[NS_W-1:0] : t_sum;
       time_q.frac <= u_frac_q;
     end
   end
 
   // TIME BUS
+  // The two registers below are the whole delay of the bus.
+  if (TIME_BUS_DELAY != 2) begin : gen_bus_delay
+    $error("kt_time_clock delays the time bus by two cycles, not %0d", TIME_BUS_DELAY);
+  end
+
   ptp_time_t       late_q;
   ptp_time_t       now_q;
   logic      [2:0] step_pipe_q;  // step reached T, then the first and second delay stages

@@ -78,9 +78,11 @@ module kt_time_two_step
       int candidate;
       candidate = int'(last_q) + offset;
       if (candidate >= NUM_PORTS) candidate -= NUM_PORTS;
-      if (!select_valid && hold_valid_q[candidate]) begin
-        select       = SELECT_W'(candidate);
-        select_valid = 1'b1;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (!select_valid && (port == candidate) && hold_valid_q[port]) begin
+          select       = SELECT_W'(port);
+          select_valid = 1'b1;
+        end
       end
     end
   end
@@ -115,10 +117,16 @@ module kt_time_two_step
   assign push = select_valid && (count_q != FULL);
   assign pull = pop && (count_q != '0);
 
+  // The grant is one-hot, so the entry is an OR of the granted holding register.
   always_comb begin
-    write_entry.port  = PORT_W'(select);
-    write_entry.tag   = hold_tag_q[select];
-    write_entry.stamp = hold_stamp_q[select];
+    write_entry      = '0;
+    write_entry.port = PORT_W'(select);
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (grant[port]) begin
+        write_entry.tag   = write_entry.tag | hold_tag_q[port];
+        write_entry.stamp = write_entry.stamp | hold_stamp_q[port];
+      end
+    end
   end
 
   always_ff @(posedge core_clk) begin

@@ -14,7 +14,7 @@ module kt_time_tb #(
   localparam int unsigned MARK_PERIOD = 97;
   localparam int unsigned HISTORY = 4096;
   localparam int unsigned ACK_LIMIT = 64;
-  localparam int unsigned WATCHDOG = 400_000;
+  localparam int unsigned WATCHDOG = 4_500_000;
   localparam int unsigned DEPTH = 16;
 
   // OFFSETS
@@ -70,7 +70,7 @@ module kt_time_tb #(
 
   function automatic wide_t step_offset(logic [31:0] sec, logic [29:0] ns);
     wide_t seconds;
-    if (sec[31]) seconds = WRAP - wide_t'(-signed'(sec)) * SEC_UNIT;
+    if (sec[31]) seconds = WRAP - wide_t'(33'h1_0000_0000 - 33'(sec)) * SEC_UNIT;
     else seconds = wide_t'(sec) * SEC_UNIT;
     return wrap_add(seconds, wide_t'(ns) * NS_UNIT);
   endfunction
@@ -149,7 +149,7 @@ module kt_time_tb #(
   // MODEL OF THE CLOCK
   // Edge 0 is the last edge that samples the reset; T(n) is the time after edge n.
   longint             edge_n = 0;
-  wide_t              history          [HISTORY];
+  wide_t              history                                                       [HISTORY];
   wide_t              increment;
   wide_t              model_inc_ns;
   wide_t              model_inc_frac;
@@ -166,6 +166,7 @@ module kt_time_tb #(
   logic        [31:0] rise_width;
   int unsigned        rises;
   longint             request_edge;
+  wide_t              stepped;  // sum of all steps since reset, so T - stepped is U
 
   function automatic wide_t time_at(longint at);
     if (at <= 0) return '0;
@@ -195,6 +196,7 @@ module kt_time_tb #(
     last_step_effect = -100;
     rise_edge        = -1;
     rise_width       = '0;
+    stepped          = '0;
   endfunction
 
   // Writes take effect as the register window describes; the effect edge is known here.
@@ -242,6 +244,7 @@ module kt_time_tb #(
     next = wrap_add(time_at(edge_n - 1), increment);
     if (edge_n == step_edge) begin
       next = wrap_add(next, step_value);
+      stepped = wrap_add(stepped, step_value);
       last_step_effect = edge_n;
     end
     history[edge_n%HISTORY] = next;
@@ -543,6 +546,7 @@ module kt_time_tb #(
       "round_robin": test_round_robin();
       "lock": test_lock();
       "reset": test_reset();
+      "rollover": test_rollover();
       default: check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
     repeat (10) @(posedge core_clk);

@@ -322,7 +322,8 @@ task automatic pop_all(ref entry_t got[$]);
 endtask
 
 // Consecutive entries from `first` on come from every port once, in port order.
-function automatic void check_rotation(const ref entry_t got[$], int unsigned first, string what);
+function automatic void check_rotation(const ref entry_t got[$], input int unsigned first,
+                                       input string what);
   int unsigned start;
   start = got[first].port;
   for (int offset = 0; offset < NUM_PORTS; offset++) begin
@@ -341,7 +342,7 @@ endfunction
 // Each port's popped entries are offered ones in the order offered; `prefix` asks that
 // they are the first ones offered.
 function automatic void check_ports(const ref entry_t got[$], const ref entry_t offered_all[$],
-                                    bit prefix, string what);
+                                    input bit prefix, input string what);
   for (int port = 0; port < NUM_PORTS; port++) begin
     entry_t      mine   [$];
     entry_t      offered[$];
@@ -465,6 +466,39 @@ task automatic test_lock();
   tx_locked = '1;
   idle(4);
   check(lock_events == 4, "lock event on a rise");
+endtask
+
+// ROLLOVER OF THE FREE-RUNNING PART
+// The clock is built as a free-running sum of increments plus the sum of the steps. At
+// the largest increment the first sum reaches one second after some 3.9 million cycles,
+// and a step is timed to take effect at exactly that edge.
+task automatic test_rollover();
+  wide_t free_running;
+  longint roll_edge;
+  wide_t wait_count;
+  logic [31:0] rdata;
+  bit err;
+  longint at;
+
+  write_reg(PPS_WIDTH, 32'd4);
+  set_increment(255, 32'hFFFF_FFFF);
+  step(32'd0, 30'd999_999_950);
+  idle(20);
+  free_running = time_at(edge_n) + WRAP - stepped;
+  if (free_running >= WRAP) free_running -= WRAP;
+  wait_count = (SEC_UNIT - free_running) / increment;
+  roll_edge  = edge_n + longint'(wait_count) + 1;
+  if ((SEC_UNIT - free_running) % increment == 0) roll_edge--;
+  write_reg(TIME_STEP_SEC, 32'hFFFF_FFFF);
+  write_reg(TIME_STEP_NS, 32'd999_999_999);
+  while (edge_n < roll_edge - longint'(EFFECT) - 1) @(negedge core_clk);
+  issue(1'b1, TIME_CMD, APPLY_STEP, 4'hF);
+  finish_access(rdata, err, at);
+  check(!err && at + EFFECT == roll_edge, $sformatf(
+        "step at edge %0d, rollover at %0d", at + EFFECT, roll_edge));
+  idle(40);
+  check_now("step at the rollover");
+  check(pps_events == rises, $sformatf("%0d pps events, %0d rises", pps_events, rises));
 endtask
 
 // RESET

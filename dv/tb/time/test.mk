@@ -5,7 +5,7 @@ TIME_TB_DIR := $(BUILD)/vtime
 TIME_TB_RTL = $(shell cat rtl/time/kt_time.f)
 TIME_TB_CHK := rtl/time/kt_time_chk.sv
 TIME_TB_SOURCES := dv/tb/time/kt_time_tb.sv
-TIME_TB_TESTS := clock rate step pps fifo round_robin lock reset
+TIME_TB_TESTS := clock rate step pps fifo round_robin lock reset rollover
 
 # Tests that fail on the current design, named in the time note. They still run, and their
 # failure is reported without failing the target.
@@ -43,3 +43,16 @@ test-time: $(TIME_TB_DIR)/Vkt_time_tb
 		[ -z "$${KT_FIRST_FAIL:-}" ] || [ $$failed -eq 0 ] || break; \
 	done; \
 	test $$failed -eq 0
+
+# LINT
+# The unit alone, at the port counts of the shipped builds, until the top instantiates it.
+TIME_LINT_PORTS := 2 6 8
+LINT_TARGETS += $(addprefix lint-verilator-time-,$(TIME_LINT_PORTS)) \
+	$(addprefix lint-slang-time-,$(TIME_LINT_PORTS))
+
+lint-verilator-time-%:
+	$(VERILATOR) --lint-only -Wall rtl/time/kt_time_lint.vlt -f rtl/time/kt_time.f \
+		--top-module kt_time -GNUM_PORTS=$*
+
+lint-slang-time-%:
+	$(SLANG) -q --allow-toplevel-iface-ports -f rtl/time/kt_time.f --top kt_time -G NUM_PORTS=$*
