@@ -291,10 +291,15 @@ module kt_bm_writer
   always_comb begin
     for (int slot = 0; slot < FRAME_SLOTS; slot++) begin
       logic bypass;
+      logic listed;
       slot_has_cell[slot] = slot_freed_q[slot] < slot_alloc_q[slot];
       bypass = list_write_q && (list_slot_q == SLOT_W'(slot)) &&
           (list_index_q == slot_freed_q[slot]);
-      slot_free_cell[slot] = bypass ? list_cell : slot_list_q[slot][slot_freed_q[slot]];
+      // An index past the list, which the reset rules out, reads zero, so that every netlist
+      // gives the same value there.
+      listed = slot_freed_q[slot] < FRAME_CELLS_W'(MAX_FRAME_CELLS);
+      slot_free_cell[slot] = bypass ? list_cell :
+          (listed ? slot_list_q[slot][slot_freed_q[slot]] : '0);
     end
   end
 
