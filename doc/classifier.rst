@@ -58,10 +58,16 @@ frame was tagged, whether the EtherType after any tag is LLDP (0x88CC) or PTP (0
 and on the CPU context the control beat. Port contexts queue two records and the CPU
 context four. A record that finds its queue full is lost and counted in
 ``RECORD_OVERFLOW``, and the checker stops the simulation, because the context's
-decisions would no longer line up with its frames. The depths hold as long as the
-records offered stay below what the arbiter serves. It serves at least one record every
-two cycles, while 8 ports of 64-octet frames at line rate (one every 24 cycles each) and
-back-to-back CPU frames of 60 octets (one every 9 cycles) offer at most 0.45 per cycle.
+decisions would no longer line up with its frames. The depths hold because the arbiter
+serves at least one record every two cycles whenever one waits, and the offered records
+are bounded. The runt filter at the top (``doc/rx_mm.rst``) keeps the frame starts of one
+port's two contexts at least 21 core cycles apart, and the CPU port starts a frame at most
+every 38 cycles (``doc/host.rst``). In any stretch of ``L`` cycles at 8 ports at most
+``8 (L/21 + 1) + L/38 + 1``, or ``0.41 L + 9``, records arrive while at least ``L/2 - 1``
+are served, so no more than 10 records wait in all. A port context's record therefore
+waits for at most 9 others, 20 cycles, less than the 21 cycles before that context's next
+record, and its queue of two never fills. The test ``runt_burst`` of ``make test-top``
+drives back-to-back runts on every port at 6 and 8 ports.
 
 Classification
 --------------

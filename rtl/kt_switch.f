@@ -20,6 +20,7 @@ rtl/rx_mm/kt_rx_mm_decode.sv
 rtl/rx_mm/kt_rx_mm_check.sv
 rtl/rx_mm/kt_rx_mm_output.sv
 rtl/rx_mm/kt_rx_mm.sv
+rtl/rx_mm/kt_rx_mm_runt_filter.sv
 rtl/tx_mm/kt_tx_mm_pkg.sv
 rtl/tx_mm/kt_tx_mm_cells.sv
 rtl/tx_mm/kt_tx_mm_ctl.sv

@@ -15,5 +15,6 @@ rtl/host/kt_host_cpu_in_chk.sv
 rtl/host/kt_host_cpu_out_chk.sv
 rtl/port_ctl/kt_port_ctl_chk.sv
 rtl/rx_mm/kt_rx_mm_chk.sv
+rtl/rx_mm/kt_rx_mm_runt_filter_chk.sv
 rtl/sched/kt_egress_sched_chk.sv
 rtl/tx_mm/kt_tx_mm_chk.sv

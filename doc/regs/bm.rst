@@ -250,7 +250,8 @@ once, under the first reason that applied to it.
    * - 0
      - Receive error
      - The frame ended with a status other than ``RX_GOOD``, or a new start came before its
-       end.
+       end. A received frame of fewer than 60 stored octets never reaches the buffer
+       manager (``doc/rx_mm.rst``, runt filter) and is not counted here.
    * - 1
      - Reserve
      - The frame was refused at its start because ``FREE_CELLS`` was below ``RESERVE`` or

@@ -81,6 +81,7 @@ module kt_switch
   // INTERFACES
   kt_mm_if mm[NUM_PORTS] ();
   kt_frame_if context_words[NUM_CONTEXTS] ();
+  kt_frame_if received_words[2*NUM_PORTS] ();
   kt_cell_if stream_cells[NUM_CONTEXTS] ();
   kt_reg_if port_regs[NUM_PORTS] ();
   kt_reg_if classifier_regs ();
@@ -106,9 +107,25 @@ module kt_switch
         .xgmii_rx_rst_n(xgmii_rx_rst_n[port]),
         .xgmii_rxd     (xgmii_rxd[port]),
         .xgmii_rxc     (xgmii_rxc[port]),
-        .express_out   (context_words[2*port]),
-        .pmac_out      (context_words[2*port+1]),
+        .express_out   (received_words[2*port]),
+        .pmac_out      (received_words[2*port+1]),
         .mm            (mm[port])
+    );
+
+    // Runts stop here, so every frame start that reaches the classifier and the buffer
+    // manager is at least 64 octets of wire time after the previous one.
+    kt_rx_mm_runt_filter u_express_filter (
+        .core_clk  (core_clk),
+        .core_rst_n(core_rst_n),
+        .frame_in  (received_words[2*port]),
+        .frame_out (context_words[2*port])
+    );
+
+    kt_rx_mm_runt_filter u_pmac_filter (
+        .core_clk  (core_clk),
+        .core_rst_n(core_rst_n),
+        .frame_in  (received_words[2*port+1]),
+        .frame_out (context_words[2*port+1])
     );
 
     kt_tx_mm #(

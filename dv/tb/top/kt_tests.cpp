@@ -1677,6 +1677,48 @@ bool test_short_gaps(Harness& h) {
   return h.errors() == 0;
 }
 
+// RUNT BURST
+
+// Runts of 12 to 19 octets back to back with the shortest gap on every port at once, then
+// one good frame from every port. Each runt is a frame start, so the classifier's record
+// queues and the buffer manager's decisions see far more starts than frames of 64 octets
+// can make. Every good frame must still go where its own decision sends it.
+bool test_runt_burst(Harness& h) {
+  if (!bring_up(h, false)) return false;
+  prime(h);
+  for (unsigned port = 0; port < h.ports(); ++port) h.side(port).shadow.set_lane_shift(true);
+  h.run_ns(100);
+  CounterSnapshot before = snapshot(h);
+  const unsigned runts = 300;
+  std::vector<uint8_t> unicast = h.load_cases("unicast.pcap").at(0);
+  for (unsigned port = 0; port < h.ports(); ++port) {
+    int lane = 0;
+    for (unsigned index = 0; index < runts; ++index) {
+      std::vector<uint8_t> runt(8 + index % 8, static_cast<uint8_t>(0x40 + port));
+      h.raw_frame(port, runt, 1, lane);
+      lane = 4 - lane;
+    }
+    h.raw_flush(port);
+  }
+  for (unsigned port = 0; port < h.ports(); ++port) {
+    unsigned dest = (port + 1) % h.ports();
+    h.send(port, addressed(unicast, Harness::station(dest), Harness::station(port)), false);
+  }
+  h.drain(200000);
+  uint64_t runts_seen = 0;
+  for (unsigned port = 0; port < h.ports(); ++port) {
+    runts_seen += h.side(port).tally.rx_status[static_cast<unsigned>(RxStatus::Runt)] -
+                  before.tally[port].rx_status[static_cast<unsigned>(RxStatus::Runt)];
+  }
+  std::printf("runt burst: %u runts on each of %u ports, %llu counted as runts by the model, "
+              "the rest lost their /T/ before a lane-0 start\n",
+              runts, h.ports(), static_cast<unsigned long long>(runts_seen));
+  compare_counters(h, before);
+  if (runts_seen == 0) h.error("no runt reached the receivers");
+  if (h.skipped() != 0) h.error("frames lost");
+  return h.errors() == 0;
+}
+
 // CPU STREAM
 
 // The CPU stalls inside frames for 15 us at a time while every port sends to it. Frames
@@ -3022,6 +3064,7 @@ const std::vector<TestCase>& test_cases() {
       {"rx_clock_loss", test_rx_clock_loss},
       {"rx_clock_core_reset", test_rx_clock_core_reset},
       {"short_gaps", test_short_gaps},
+      {"runt_burst", test_runt_burst},
       {"cpu_stream", test_cpu_stream},
       {"thresholds", test_thresholds},
       {"traps", test_traps},

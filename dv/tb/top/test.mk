@@ -17,7 +17,7 @@ TOP_TESTS := registers line_rate line_rate_preempt reassembly latency preempt_ed
 	admission link_fault bad_repeater resets forwarding mode_changes smoke \
 	reset_bursts core_reset_bursts rx_clock_loss rx_clock_core_reset short_gaps cpu_stream \
 	thresholds traps corners verification port_registers host_registers verify_restart_sweep \
-	hold_final_sweep
+	hold_final_sweep runt_burst
 
 # Tests that fail on the current design, listed in the README's known issues. They still
 # run, and their failure is reported without failing the target.
@@ -57,7 +57,7 @@ $(TOP_BUILD)/$(1)/run/$(4).ok: $(TOP_BUILD)/$(1)/kt_tb
 		--out $(TOP_BUILD)/$(1)/run/$(4) $(3) > $(TOP_BUILD)/$(1)/run/$(4).log 2>&1 && \
 		dv/scripts/check_pcap.sh $(TOP_BUILD)/$(1)/run/$(4) >> $(TOP_BUILD)/$(1)/run/$(4).log 2>&1; \
 	then \
-		grep -E '^(line rate|express latency|reassembly|preemption corners|hold sweep|admission|link fault|bad repeater|smoke|cpu port|reset bursts|core reset bursts|receive clock loss|receive clock and core reset|short gaps|cpu stream|thresholds|traps|verification|port registers|host registers)' \
+		grep -E '^(line rate|express latency|reassembly|preemption corners|hold sweep|admission|link fault|bad repeater|smoke|cpu port|reset bursts|core reset bursts|receive clock loss|receive clock and core reset|short gaps|runt burst|cpu stream|thresholds|traps|verification|port registers|host registers)' \
 			$(TOP_BUILD)/$(1)/run/$(4).log || true; \
 		echo "PASS: top_$(1)_$(4)"; touch $$@; \
 	else \
@@ -75,13 +75,15 @@ $(foreach test,$(TOP_TESTS),$(eval $(call top_run,p6_c16384,$(test),,$(test))))
 $(foreach seed,$(TOP_START_SEEDS),$(eval $(call top_run,p6_c16384,smoke,--seed $(seed),smoke_seed$(seed))))
 $(eval $(call top_run,p2_c4096,smoke,,smoke))
 $(eval $(call top_run,p8_c16384,smoke,,smoke))
+$(eval $(call top_run,p8_c16384,runt_burst,,runt_burst))
 $(eval $(call top_run,p8_c4096,smoke,,smoke))
 $(eval $(call top_run,p6_c16384,line_rate_full,--sizes $(TOP_BUILD)/sizes_full.pcap,line_rate_full))
 $(eval $(call top_run,p6_c16384,line_rate_preempt_full,--sizes $(TOP_BUILD)/sizes_full.pcap,line_rate_preempt_full))
 
 TOP_CI_RUNS := $(addprefix $(TOP_BUILD)/p6_c16384/run/,$(addsuffix .ok,$(TOP_TESTS))) \
 	$(foreach seed,$(TOP_START_SEEDS),$(TOP_BUILD)/p6_c16384/run/smoke_seed$(seed).ok) \
-	$(TOP_BUILD)/p2_c4096/run/smoke.ok $(TOP_BUILD)/p8_c16384/run/smoke.ok
+	$(TOP_BUILD)/p2_c4096/run/smoke.ok $(TOP_BUILD)/p8_c16384/run/smoke.ok \
+	$(TOP_BUILD)/p8_c16384/run/runt_burst.ok
 TOP_SIZE_RUNS := $(TOP_BUILD)/p8_c4096/run/smoke.ok
 TOP_FULL_RUNS := $(TOP_BUILD)/p6_c16384/run/line_rate_full.ok \
 	$(TOP_BUILD)/p6_c16384/run/line_rate_preempt_full.ok
