@@ -16,12 +16,6 @@ module kt_time_local_chk
   localparam logic [35:0] STEP_LOW = {4'd4, 32'd0};  // 4 ns
   localparam logic [35:0] STEP_HIGH = {4'd9, 32'd0};  // 9 ns
 
-  logic reset_seen_q;
-
-  always_ff @(posedge clk) begin
-    reset_seen_q <= !rst_n;
-  end
-
   // TIME
   a_ns_range :
   assert property (@(posedge clk) disable iff (!rst_n) local_time.ns < NS_PER_SEC);
@@ -33,8 +27,9 @@ module kt_time_local_chk
   a_uncertain :
   assert property (@(posedge clk) uncertain == !locked);
 
+  // Every flop may start at any value, so the check starts from the first reset edge.
   a_reset_unlocks :
-  assert property (@(posedge clk) reset_seen_q |-> !locked);
+  assert property (@(posedge clk) !rst_n |=> !locked);
 
   a_reload_unlocks :
   assert property (@(posedge clk) disable iff (!rst_n) error_valid_q && reload_q |=> !locked);
