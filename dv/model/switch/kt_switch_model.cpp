@@ -55,6 +55,8 @@ uint64_t CpuControl::beat() const {
   uint64_t value = (static_cast<uint64_t>(dest) << KT_CPU_CTRL_DEST_SHIFT) & KT_CPU_CTRL_DEST_MASK;
   value |= (static_cast<uint64_t>(tclass) << KT_CPU_CTRL_CLASS_SHIFT) & KT_CPU_CTRL_CLASS_MASK;
   if (lookup) value |= KT_CPU_CTRL_LOOKUP;
+  if (two_step) value |= 1ull << 25;
+  value |= static_cast<uint64_t>(tag) << 32;
   return value;
 }
 

@@ -94,6 +94,8 @@ struct CpuControl {
   PortMask dest = 0;
   uint8_t tclass = 0;
   bool lookup = false;
+  bool two_step = false;  // stamp at every egress port into the two-step FIFO
+  uint16_t tag = 0;       // given with each two-step entry
 
   uint64_t beat() const;
 };
