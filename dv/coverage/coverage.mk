@@ -20,7 +20,7 @@ COV_FLAGS := $(COV_VERILATE_FLAGS) $(COV_DIR)/kt_cov.vlt --coverage-line --cover
 # C++ harnesses own their context, so a bound final block writes their counts
 COV_HOOK := $(COV_DIR)/kt_cov_dump.sv $(CURDIR)/$(COV_DIR)/kt_cov_dump.cpp
 COV_TARGET ?= 90
-COV_SUITES := top rx_mm tx_mm fdb classifier bm
+COV_SUITES := top rx_mm tx_mm fdb classifier bm time
 
 # COVER MODULES
 COV_COVER_RX_MM := $(COV_DIR)/kt_cover_rx_mm.sv
@@ -179,6 +179,28 @@ endef
 $(foreach test,$(CLS_TB_TESTS),$(eval $(call cov_cls_run,$(test))))
 
 coverage-classifier: $(addprefix $(COV_CLS_DIR)/run/,$(addsuffix .status,$(CLS_TB_TESTS)))
+
+# Time unit bench at the default size
+COV_TIME_DIR := $(COV_BUILD)/time
+$(COV_TIME_DIR)/Vkt_time_tb: rtl/time/kt_time.f $(wildcard rtl/time/kt_time*.sv) \
+		$(TIME_TB_SOURCES) dv/tb/time/kt_time_tb_tests.svh $(COV_DIR)/kt_cov.vlt
+	@mkdir -p $(COV_TIME_DIR)
+	$(VERILATOR) $(COV_FLAGS) --binary --top-module kt_time_tb -Mdir $(COV_TIME_DIR) \
+		+incdir+dv/tb/time $(TIME_TB_RTL) $(TIME_TB_CHK) $(TIME_TB_SOURCES) \
+		> $(COV_TIME_DIR)/build.log 2>&1 && echo "cov_time_build: $$SECONDS s" || \
+		{ grep -m 30 -E 'Error|error' $(COV_TIME_DIR)/build.log; echo "FAIL: cov_time_build"; exit 1; }
+
+define cov_time_run
+$(COV_TIME_DIR)/run/$(1).status: $(COV_TIME_DIR)/Vkt_time_tb
+	@mkdir -p $(COV_TIME_DIR)/run
+	@rm -f $(COV_TIME_DIR)/run/$(1).dat $(COV_DAT)/time__$(1).dat
+	$(call cov_keep,time,$(1),$(COV_TIME_DIR)/Vkt_time_tb +test=$(1) \
+		+verilator+rand+reset+2 +verilator+coverage+file+$(COV_TIME_DIR)/run/$(1).dat \
+		> $(COV_TIME_DIR)/run/$(1).log 2>&1 && grep -q '^TEST PASSED' $(COV_TIME_DIR)/run/$(1).log)
+endef
+$(foreach test,$(TIME_TB_TESTS),$(eval $(call cov_time_run,$(test))))
+
+coverage-time: $(addprefix $(COV_TIME_DIR)/run/,$(addsuffix .status,$(TIME_TB_TESTS)))
 
 # Buffer manager bench at 4,096 cells, so the buffer manager is measured at two sizes.
 # The bench runs its tests from one initial block, which becomes a single generated

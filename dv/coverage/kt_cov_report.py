@@ -19,6 +19,7 @@ UNITS = [
     ("bm", "kt_bm"),
     ("sched", "kt_egress_sched"),
     ("host", "kt_host"),
+    ("time", "kt_time"),
     ("top", "kt_switch"),
     ("common", "common"),
 ]
