@@ -255,10 +255,10 @@ that samples ``core_rst_n`` high and every 97 edges after that. ``mark`` loads t
 that ``now`` loads at the same edge.
 
 Synthesized alone for ASAP7 at the slow corner at 6 ports, with half the core period
-outside the unit on its ports to other units, the unit has 12,488 cells, 3,341 of them
-flops, and meets the 2,778 ps clock with 4 ps to spare by the synthesis estimate. The
+outside the unit on its ports to other units, the unit has 12,429 cells, 3,341 of them
+flops, and meets the 2,778 ps clock with 6 ps to spare by the synthesis estimate. The
 synthesis trades spare time for area and reports that a build for speed would have about
-960 ps to spare. There is no make target for this run yet: it used the synthesis step of
+976 ps to spare. There is no make target for this run yet: it used the synthesis step of
 the layout flow by hand, with the unit wrapped by ``syn/layout/flat_ports.py``, because the
 unit has no entry in the layouts of ``make pnr``. No layout has been run.
 
