@@ -40,6 +40,8 @@ rtl/classifier/kt_classifier_regs.sv
 rtl/classifier/kt_classifier.sv
 rtl/fdb/kt_fdb_pkg.sv
 rtl/fdb/kt_fdb_learn_queue.sv
+rtl/fdb/kt_fdb_way.sv
+rtl/fdb/kt_fdb_stages.sv
 rtl/fdb/kt_fdb_pipe.sv
 rtl/fdb/kt_fdb_engine.sv
 rtl/fdb/kt_fdb_host.sv

@@ -5,6 +5,8 @@ rtl/common/kt_ram_sp.sv
 rtl/common/kt_ram_1r1w.sv
 rtl/fdb/kt_fdb_pkg.sv
 rtl/fdb/kt_fdb_learn_queue.sv
+rtl/fdb/kt_fdb_way.sv
+rtl/fdb/kt_fdb_stages.sv
 rtl/fdb/kt_fdb_pipe.sv
 rtl/fdb/kt_fdb_engine.sv
 rtl/fdb/kt_fdb_host.sv

@@ -1,4 +1,4 @@
-// Table read and compare pipeline of the forwarding database, with the way RAMs and the CAM.
+// Table read and compare pipeline of the forwarding database: four ways and the stages around them.
 module kt_fdb_pipe
   import kt_pkg::*;
   import kt_fdb_pkg::*;
@@ -35,240 +35,58 @@ module kt_fdb_pipe
     output logic                   rsp_aged
 );
 
-  // STAGE 1: TABLE READ
-  logic p1_valid;
-  op_t  p1_op;
+  // STAGES
+  logic  read;
+  rows_t read_rows;
+  logic  compare;
+  mac_t  compare_mac;
+  vid_t  compare_vid;
 
-  always_ff @(posedge core_clk) begin
-    if (!core_rst_n) begin
-      p1_valid <= 1'b0;
-    end else if (op_valid || p1_valid) begin
-      p1_valid <= op_valid;
-    end
-  end
+  kt_fdb_stages u_stages (
+      .core_clk     (core_clk),
+      .core_rst_n   (core_rst_n),
+      .op_valid     (op_valid),
+      .op           (op),
+      .read         (read),
+      .read_rows    (read_rows),
+      .compare      (compare),
+      .compare_mac  (compare_mac),
+      .compare_vid  (compare_vid),
+      .way_entries  (compare_entries),
+      .way_ages     (compare_ages),
+      .way_match    (compare_way_match),
+      .cam_entries  (cam_entries),
+      .cam_ages     (cam_ages),
+      .cam_stale    (cam_stale),
+      .compare_valid(compare_valid),
+      .compare_op   (compare_op),
+      .rsp_valid    (rsp_valid),
+      .rsp_tag      (rsp_tag),
+      .rsp_hit      (rsp_hit),
+      .rsp_dest     (rsp_dest),
+      .rsp_static   (rsp_static),
+      .rsp_aged     (rsp_aged)
+  );
 
-  always_ff @(posedge core_clk) begin
-    if (op_valid) begin
-      p1_op <= op;
-    end
-  end
-
-  entry_t [NUM_WAYS-1:0] p2_entries;
-  logic   [NUM_WAYS-1:0] p2_ages;
-
-  // The engine writes an entry only in a cycle without a read, except while the table
-  // is cleared after reset, when every lookup misses anyway.
+  // WAYS
   for (genvar way = 0; way < NUM_WAYS; way++) begin : g_way
-    logic select;
-    row_t address;
-
-    assign select  = p1_valid || entry_write.write[way];
-    assign address = entry_write.write[way] ? entry_write.rows[way] : p1_op.rows[way];
-
-    kt_ram_sp #(
-        .DEPTH(NUM_ROWS),
-        .WIDTH($bits(entry_t))
-    ) u_entry_ram (
-        .clk   (core_clk),
-        .select(select),
-        .write (entry_write.write[way]),
-        .addr  (address),
-        .wdata (entry_write.entry),
-        .rdata (p2_entries[way])
+    kt_fdb_way u_way (
+        .core_clk   (core_clk),
+        .read       (read),
+        .read_row   (read_rows[way]),
+        .entry_write(entry_write.write[way]),
+        .entry_row  (entry_write.rows[way]),
+        .entry      (entry_write.entry),
+        .age_write  (age_write.write[way]),
+        .age_row    (age_write.rows[way]),
+        .age        (age_write.age),
+        .compare    (compare),
+        .compare_mac(compare_mac),
+        .compare_vid(compare_vid),
+        .found_entry(compare_entries[way]),
+        .found_age  (compare_ages[way]),
+        .found_match(compare_way_match[way])
     );
-
-    // Age bits sit in their own array, so setting one never rewrites an entry.
-    kt_ram_1r1w #(
-        .DEPTH(NUM_ROWS),
-        .WIDTH(1)
-    ) u_age_ram (
-        .clk       (core_clk),
-        .read      (p1_valid),
-        .read_addr (p1_op.rows[way]),
-        .read_data (p2_ages[way]),
-        .write     (age_write.write[way]),
-        .write_addr(age_write.rows[way]),
-        .write_data(age_write.age)
-    );
-  end
-
-  // STAGE 2: WAY COMPARE
-  logic                p2_valid;
-  op_t                 p2_op;
-  logic [NUM_WAYS-1:0] p2_way_match;
-
-  always_ff @(posedge core_clk) begin
-    if (!core_rst_n) begin
-      p2_valid <= 1'b0;
-    end else if (p1_valid || p2_valid) begin
-      p2_valid <= p1_valid;
-    end
-  end
-
-  always_ff @(posedge core_clk) begin
-    if (p1_valid) begin
-      p2_op <= p1_op;
-    end
-  end
-
-  always_comb begin
-    for (int way = 0; way < NUM_WAYS; way++) begin
-      p2_way_match[way] = p2_entries[way].valid && p2_entries[way].mac == p2_op.mac &&
-                          p2_entries[way].vid == p2_op.vid;
-    end
-  end
-
-  // STAGE 3: CAM COMPARE
-  logic                   p3_valid;
-  op_t                    p3_op;
-  entry_t [ NUM_WAYS-1:0] p3_entries;
-  logic   [ NUM_WAYS-1:0] p3_ages;
-  logic   [ NUM_WAYS-1:0] p3_way_match;
-  logic   [CAM_DEPTH-1:0] p3_cam_match;
-
-  always_ff @(posedge core_clk) begin
-    if (!core_rst_n) begin
-      p3_valid <= 1'b0;
-    end else if (p2_valid || p3_valid) begin
-      p3_valid <= p2_valid;
-    end
-  end
-
-  always_ff @(posedge core_clk) begin
-    if (p2_valid) begin
-      p3_op        <= p2_op;
-      p3_entries   <= p2_entries;
-      p3_ages      <= p2_ages;
-      p3_way_match <= p2_way_match;
-    end
-  end
-
-  // The CAM is compared late, one cycle before the engine decides, so only the
-  // write of the cycle just before can make a match stale.
-  always_comb begin
-    for (int index = 0; index < CAM_DEPTH; index++) begin
-      p3_cam_match[index] = cam_entries[index].valid && cam_entries[index].mac == p3_op.mac &&
-                            cam_entries[index].vid == p3_op.vid;
-    end
-  end
-
-  assign compare_valid     = p3_valid;
-  assign compare_op        = p3_op;
-  assign compare_entries   = p3_entries;
-  assign compare_ages      = p3_ages;
-  assign compare_way_match = p3_way_match;
-
-  // STAGE 4: CAM MATCH
-  // Only lookups go on from here, with their way hit already reduced.
-  typedef struct packed {
-    logic       hit;
-    port_mask_t dest;
-    logic       is_static;
-    logic       age;
-  } found_t;
-
-  logic                   p3_lookup;
-  found_t                 way_found;
-  logic                   p4_valid;
-  logic   [    TAG_W-1:0] p4_tag;
-  logic                   p4_ready;
-  found_t                 p4_way;
-  logic   [CAM_DEPTH-1:0] p4_cam_match;
-
-  assign p3_lookup = p3_valid && p3_op.kind == OP_LOOKUP;
-
-  always_comb begin
-    way_found = '0;
-    for (int way = 0; way < NUM_WAYS; way++) begin
-      if (p3_way_match[way]) begin
-        way_found.hit       = 1'b1;
-        way_found.dest      = way_found.dest | p3_entries[way].dest;
-        way_found.is_static = way_found.is_static | p3_entries[way].is_static;
-        way_found.age       = way_found.age | p3_ages[way];
-      end
-    end
-  end
-
-  always_ff @(posedge core_clk) begin
-    if (!core_rst_n) begin
-      p4_valid <= 1'b0;
-    end else if (p3_lookup || p4_valid) begin
-      p4_valid <= p3_lookup;
-    end
-  end
-
-  always_ff @(posedge core_clk) begin
-    if (p3_lookup) begin
-      p4_tag       <= p3_op.tag;
-      p4_ready     <= p3_op.ready;
-      p4_way       <= way_found;
-      p4_cam_match <= p3_cam_match;
-    end
-  end
-
-  // STAGE 5: WAY AND CAM SELECT
-  logic   [CAM_DEPTH-1:0] cam_match;
-  found_t                 cam_found;
-  logic                   p5_valid;
-  logic   [    TAG_W-1:0] p5_tag;
-  logic                   p5_ready;
-  found_t                 p5_way;
-  found_t                 p5_cam;
-
-  assign cam_match = p4_cam_match & ~cam_stale;
-
-  always_comb begin
-    cam_found = '0;
-    for (int index = 0; index < CAM_DEPTH; index++) begin
-      if (cam_match[index]) begin
-        cam_found.hit       = 1'b1;
-        cam_found.dest      = cam_found.dest | cam_entries[index].dest;
-        cam_found.is_static = cam_found.is_static | cam_entries[index].is_static;
-        cam_found.age       = cam_found.age | cam_ages[index];
-      end
-    end
-  end
-
-  always_ff @(posedge core_clk) begin
-    if (!core_rst_n) begin
-      p5_valid <= 1'b0;
-    end else if (p4_valid || p5_valid) begin
-      p5_valid <= p4_valid;
-    end
-  end
-
-  always_ff @(posedge core_clk) begin
-    if (p4_valid) begin
-      p5_tag   <= p4_tag;
-      p5_ready <= p4_ready;
-      p5_way   <= p4_way;
-      p5_cam   <= cam_found;
-    end
-  end
-
-  // STAGE 6: RESULT
-  found_t found;
-  logic   hit;
-
-  assign found = p5_way.hit ? p5_way : p5_cam;
-  assign hit   = p5_ready && found.hit;
-
-  always_ff @(posedge core_clk) begin
-    if (!core_rst_n) begin
-      rsp_valid <= 1'b0;
-    end else if (p5_valid || rsp_valid) begin
-      rsp_valid <= p5_valid;
-    end
-  end
-
-  always_ff @(posedge core_clk) begin
-    if (p5_valid) begin
-      rsp_tag    <= p5_tag;
-      rsp_hit    <= hit;
-      rsp_dest   <= hit ? found.dest : '0;
-      rsp_static <= hit && found.is_static;
-      rsp_aged   <= hit && !found.is_static && !found.age;
-    end
   end
 
 endmodule
