@@ -32,9 +32,10 @@ LAYOUT_PARAMS_kt_classifier := NUM_PORTS=6
 # smallest size, so both are laid out block by block. The buffer manager's blocks are
 # built for 4,096 cells, the smallest buffer of the specification, and its register
 # block for 4 ports, because its counters at 6 ports take 47,000 cells.
-# The database's lookup pipeline (kt_fdb_pipe) is left out: its age arrays alone are
-# 16,384 flops, and it has 78,000 cells.
-LAYOUT_FDB_BLOCKS := kt_fdb_engine kt_fdb_learn_queue kt_fdb_host kt_fdb_regs
+# The database's lookup pipeline (kt_fdb_pipe) has 78,000 cells, so it is laid out as its
+# parts: one way (kt_fdb_way), which stands for all four, and the stages around them.
+LAYOUT_FDB_BLOCKS := kt_fdb_engine kt_fdb_learn_queue kt_fdb_host kt_fdb_regs kt_fdb_way \
+	kt_fdb_stages
 LAYOUT_BM_BLOCKS := kt_bm_writer kt_bm_alloc kt_bm_cell_ram kt_bm_admit kt_bm_enqueue \
 	kt_bm_egress kt_bm_regs
 
