@@ -268,8 +268,10 @@ module kt_bm_enqueue
     end
   end
 
+  // A context number past the last, which the reset rules out, loads context 0, so that the
+  // reference and every netlist give the same value there.
   assign load_valid = sel_valid_q;
-  assign load_ctx   = sel_ctx_q;
+  assign load_ctx   = (sel_ctx_q < CTX_IDX_W'(NUM_CTX)) ? sel_ctx_q : '0;
 
   // HEAD DESTINATIONS
   // The first destination, the others and the fan-out of every head are found beside the
