@@ -22,18 +22,22 @@ GLS_TOP_SOURCES = $(GLS_TREE)/dv/tb/top/*.cpp $(GLS_TREE)/dv/model/switch/*.cpp 
 	$$(ls $(GLS_TREE)/dv/model/mm/*.cpp $(GLS_TREE)/dv/model/common/*.cpp | grep -v '_test\.cpp$$')
 
 # Reset from X: the handshake flops of the clock-crossing FIFOs start from 0 or 1 as in
-# hardware, drawn from each seed; every other flop starts unknown.
+# hardware, taken from each seed, and every other flop starts unknown.
 GLS_RESET_SEEDS := 1 2 3 4 5 6 7 8
 # The reset testbench and its script come from the work tree.
 GLS_RESET_TB := dv/gls/kt_gls_reset_tb.sv
 GLS_RESET_FLOPS := dv/gls/handshake_flops.py
 GLS_RESET_STARTS = $(GLS_DIR)/reset/kt_gls_reset_starts.svh
 
-.PHONY: gls gls-synth gls-top gls-reset gls-commit
+# The express latency test needs three ports, since at two it sends its express frames back
+# to their own port.
+GLS_LATENCY_PORTS := 3
+
+.PHONY: gls gls-synth gls-top gls-reset gls-latency gls-commit
 
 gls:
 	@failed=0; \
-	for target in gls-top gls-reset; do \
+	for target in gls-top gls-reset gls-latency; do \
 		if $(MAKE) --no-print-directory $$target; then \
 			echo "RESULT PASS $$target"; \
 		else \
@@ -89,6 +93,9 @@ gls-top: $(GLS_DIR)/top/kt_tb
 	grep -E '^(smoke|express latency|cpu port|host registers|port registers)|frames decoded|gls-top:' \
 		$(GLS_DIR)/top/run/$(GLS_TEST).log
 	@echo "PASS: $@"
+
+gls-latency:
+	$(MAKE) --no-print-directory GLS_PORTS=$(GLS_LATENCY_PORTS) GLS_TEST=latency gls-top
 
 # The handshake flops are found in the netlist by their RTL names, one set per FIFO.
 $(GLS_RESET_STARTS): $(GLS_NETLIST) $(GLS_RESET_FLOPS)
