@@ -118,6 +118,12 @@ Each candidate before the final one failed in the model or in the proof
        is released with no edge of the write clock since its reset.
    * - A reset during an unfinished handshake asks for no new request.
      - The same release without a far edge, so a stopped far clock could not hold the side.
+   * - Reset clears the request while the far hold is seen, so that a simulation from
+       unknown values resolves it (tried after the final design, for the gate-level reset
+       check).
+     - A read reset cuts a request that the write side catches late. The read side takes
+       that answer for its next request and is released before the write clock has had
+       three edges since the reset.
 
 What the model leaves out
 -------------------------

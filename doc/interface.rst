@@ -119,6 +119,12 @@ each port's receive and transmit resets must overlap for at least 40 cycles of t
 the two clocks of each clock-crossing FIFO, because the FIFO's request and acknowledge flops
 are not reset and settle through one handshake (``doc/rx_mm.rst``).
 
+These handshake flops are the one exception to the rule that control state is reset and
+relies on no initial value, because a reset that cut a request short would break the
+handshake (``doc/fifo_reset_model.rst``), and they settle from either power-up value. The
+gate-level reset check (``make gls``) therefore starts them at 0 or 1 over eight seeds that
+give each flop both values, and every other flop at X.
+
 .. list-table::
    :header-rows: 1
 
