@@ -220,9 +220,9 @@ The fixes belong in the RTL, and no clock or budget was relaxed for them.
      - misses
      - proved
    * - ``kt_bm_writer``
-     - 3c6ae10
-     - misses
-     - not decided, stopped after 2,040 s
+     - f63d7bd
+     - met
+     - proved
    * - ``kt_bm_alloc``
      - 0a3b0f0
      - misses: after two attempts 831 router DRC violations, setup -388 ps after global routing
@@ -232,8 +232,8 @@ The fixes belong in the RTL, and no clock or budget was relaxed for them.
      - misses: after two attempts setup -159 ps after global routing, routing not finished
      - not run
    * - ``kt_bm_admit``
-     - 144ec17
-     - misses
+     - ea9027c
+     - met
      - proved
    * - ``kt_bm_enqueue``
      - 1de8a57
@@ -263,16 +263,6 @@ paths are:
      - End point
      - Slack, slow / fast corner (ps)
      - Proposed fix
-   * - ``kt_bm_writer``
-     - ``list_cell[7]``
-     - ``head_prev[7]``
-     - -129 / -77
-     - Register ``head_prev``, or take ``list_cell`` a cycle earlier from the allocator.
-   * - ``kt_bm_admit``
-     - ``desc_free_count[2]``
-     - ``adm_mask[1]``
-     - -249 / -136
-     - Compare the reserved need with a registered copy of the free descriptor count.
    * - ``kt_bm_alloc``
      - allocator state
      - ``free_grant[2]``
@@ -626,57 +616,27 @@ release has no layout of the whole switch.
    * - Run time of placement and routing (min)
      - 2
 
-.. list-table:: Buffer manager cell writer, one context (``make pnr-kt_bm_writer``, commit 3c6ae10)
+.. list-table:: Buffer manager cell writer, one context (``make pnr-kt_bm_writer``, commit f63d7bd)
    :header-rows: 1
 
    * - Figure
      - Value
    * - Cells
-     - 15,792
+     - 16,921
    * - Macros
      - 0
    * - Area (um2)
-     - 2,151
+     - 2,295
    * - Utilization (%)
-     - 43.3
+     - 43.7
    * - Worst setup slack, ``core_clk``, slow corner (ps)
-     - -129
+     - 417
    * - Worst hold slack, ``core_clk``, slow corner (ps)
-     - 40
+     - 45
    * - Worst setup slack, ``core_clk``, fast corner (ps)
-     - -77
+     - 892
    * - Worst hold slack, ``core_clk``, fast corner (ps)
-     - 20
-   * - Router DRC violations
-     - 0
-   * - Unrouted nets
-     - 0
-   * - Equivalence of the routed netlist
-     - not decided, stopped at the deadline
-   * - Run time of placement and routing (min)
-     - 4
-
-.. list-table:: Buffer manager admission (``make pnr-kt_bm_admit``, commit 144ec17)
-   :header-rows: 1
-
-   * - Figure
-     - Value
-   * - Cells
-     - 9,749
-   * - Macros
-     - 0
-   * - Area (um2)
-     - 1,196
-   * - Utilization (%)
-     - 48.3
-   * - Worst setup slack, ``core_clk``, slow corner (ps)
-     - -249
-   * - Worst hold slack, ``core_clk``, slow corner (ps)
-     - 35
-   * - Worst setup slack, ``core_clk``, fast corner (ps)
-     - -136
-   * - Worst hold slack, ``core_clk``, fast corner (ps)
-     - 16
+     - 21
    * - Router DRC violations
      - 0
    * - Unrouted nets
@@ -684,7 +644,37 @@ release has no layout of the whole switch.
    * - Equivalence of the routed netlist
      - proved (exit 0)
    * - Run time of placement and routing (min)
-     - 4
+     - 2
+
+.. list-table:: Buffer manager admission (``make pnr-kt_bm_admit``, commit ea9027c)
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells
+     - 9,733
+   * - Macros
+     - 0
+   * - Area (um2)
+     - 1,181
+   * - Utilization (%)
+     - 47.8
+   * - Worst setup slack, ``core_clk``, slow corner (ps)
+     - 302
+   * - Worst hold slack, ``core_clk``, slow corner (ps)
+     - 35
+   * - Worst setup slack, ``core_clk``, fast corner (ps)
+     - 854
+   * - Worst hold slack, ``core_clk``, fast corner (ps)
+     - 12
+   * - Router DRC violations
+     - 0
+   * - Unrouted nets
+     - 0
+   * - Equivalence of the routed netlist
+     - proved (exit 0)
+   * - Run time of placement and routing (min)
+     - 2
 
 .. list-table:: Buffer manager enqueue engine (``make pnr-kt_bm_enqueue``, commit 1de8a57)
    :header-rows: 1
