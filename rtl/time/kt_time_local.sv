@@ -17,18 +17,20 @@ module kt_time_local
   localparam int unsigned STAGE_W = 2;
   localparam int unsigned STAGE_COUNT_W = 6;
   localparam int unsigned GOOD_W = 5;
-  localparam int unsigned AVERAGE_SHIFT = 5;
   localparam int unsigned DISTANCE_W = 12 + FRAC_W;  // mark distance, modulo 4,096 ns
   localparam int unsigned WIDE_W = OFFSET_W + 2;  // signed difference within a second
 
   // Phase and increment gains of the four stages after a reload, and the marks of each
-  localparam logic [STAGES-1:0][4:0] PHASE_SHIFT = {5'd5, 5'd4, 5'd3, 5'd2};
-  localparam logic [STAGES-1:0][4:0] RATE_SHIFT = {5'd17, 5'd15, 5'd13, 5'd11};
-  localparam logic [STAGES-1:0][STAGE_COUNT_W-1:0] STAGE_MARKS = {6'd0, 6'd32, 6'd16, 6'd16};
+  // Phase and increment gains of the four stages after a reload, each three quarters of
+  // 2^-n on the boxcar sum, and the marks of each stage
+  localparam logic [STAGES-1:0][4:0] PHASE_SHIFT = {5'd8, 5'd7, 5'd6, 5'd5};
+  localparam logic [STAGES-1:0][4:0] RATE_SHIFT = {5'd19, 5'd17, 5'd15, 5'd14};
+  localparam logic [STAGES-1:0][STAGE_COUNT_W-1:0] STAGE_MARKS = {6'd0, 6'd24, 6'd16, 6'd16};
 
   localparam error_t CAPTURE_LIMIT = error_t'(64'd8 << FRAC_W);  // 8 ns
-  localparam error_t LOCK_WINDOW = error_t'(64'd1 << (FRAC_W - 1));  // 0.5 ns
-  localparam logic [GOOD_W-1:0] LOCK_MARKS = '1;  // 31 marks in the window
+  // 0.25 ns on the mean of the boxcar, 5 ns on its sum in 2^-12 ns
+  localparam logic signed [23:0] LOCK_WINDOW_SUM = 24'sd20480;
+  localparam logic [GOOD_W-1:0] LOCK_MARKS = 5'd16;
   localparam error_t RATE_LIMIT = error_t'(64'd1 << (FRAC_W - 3));  // 0.125 ns a mark
 
   // MARK DETECTION
@@ -176,58 +178,116 @@ module kt_time_local
   assign rate_feed = STEP_W'(distance_error_q >>> 6) + STEP_W'(distance_error_q >>> 7) +
       STEP_W'(distance_error_q >>> 12);
 
-  // LOOP
-  logic   [      STAGE_W-1:0] stage_q;
-  logic   [STAGE_COUNT_W-1:0] stage_count_q;
-  logic   [       STEP_W-1:0] rate_q;  // increment learnt by the loop
-  logic   [       STEP_W-1:0] feed_q;  // increment from the core rate
-  error_t                     average_q;
-  logic   [       GOOD_W-1:0] good_q;
-  logic                       locked_q;
-  logic                       correct;
-  logic                       last_stage;
-  logic   [       STEP_W-1:0] phase_step;
-  logic   [       STEP_W-1:0] rate_step;
-  error_t                     average_next;
-  logic                       in_window;
+  // BOXCAR
+  // The catch phase sweeps the XGMII cycle in about ten marks, so the loop acts on the sum
+  // of the last BOX_MARKS errors, two sweeps. Each entry is stored plus the phase
+  // corrections made before its mark, and the sum as seen now subtracts BOX_MARKS times
+  // the corrections made since, so no stored entry is ever rewritten. The arithmetic is
+  // modulo 2^12 ns.
+  localparam int unsigned BOX_MARKS = 20;
+  localparam int unsigned BOX_W = 24;  // 2^-12 ns
+  localparam int unsigned BOX_SHIFT = FRAC_W - 12;
+  localparam int unsigned FILL_W = 5;
 
-  assign correct = error_valid_q && !reload_q;
+  typedef logic signed [BOX_W-1:0] box_t;
+
+  box_t [BOX_MARKS-1:0] box_q;
+  logic [   FILL_W-1:0] box_fill_q;
+  box_t                 box_sum_q;  // sum of the stored entries
+  box_t                 corrected_q;  // phase corrections since the reload
+  logic                 estimate_q;  // the sum of a full boxcar is ready
+  logic                 correct;
+  logic                 box_full;
+  box_t                 box_entry;
+  box_t                 seen_sum;
+
+  assign correct   = error_valid_q && !reload_q;
+  assign box_full  = box_fill_q == FILL_W'(BOX_MARKS);
+  assign box_entry = box_t'(error_q >>> BOX_SHIFT) + corrected_q;
+  assign seen_sum  = box_sum_q - (corrected_q <<< 4) - (corrected_q <<< 2);  // 20 entries
+
+  always_ff @(posedge clk) begin
+    if (correct) begin
+      box_q <= {box_q[BOX_MARKS-2:0], box_entry};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      box_fill_q <= '0;
+      box_sum_q  <= '0;
+      estimate_q <= 1'b0;
+    end else if (error_valid_q && reload_q) begin
+      box_fill_q <= '0;
+      box_sum_q  <= '0;
+      estimate_q <= 1'b0;
+    end else if (correct) begin
+      box_sum_q  <= box_sum_q + box_entry - (box_full ? box_q[BOX_MARKS-1] : '0);
+      box_fill_q <= box_full ? box_fill_q : box_fill_q + 1'b1;
+      estimate_q <= box_fill_q >= FILL_W'(BOX_MARKS - 1);
+    end else if (estimate_q) begin
+      estimate_q <= 1'b0;
+    end
+  end
+
+  // LOOP
+  // Each gain is three quarters of a power of two, x >> n less x >> (n + 2).
+  logic        [      STAGE_W-1:0] stage_q;
+  logic        [STAGE_COUNT_W-1:0] stage_count_q;
+  logic        [       STEP_W-1:0] rate_q;  // increment learnt by the loop
+  logic        [       STEP_W-1:0] feed_q;  // increment from the core rate
+  logic        [       GOOD_W-1:0] good_q;
+  logic                            locked_q;
+  logic                            last_stage;
+  box_t                            phase_box;
+  logic signed [       STEP_W-1:0] seen_wide;
+  logic        [       STEP_W-1:0] phase_step;
+  logic        [       STEP_W-1:0] rate_step;
+  logic                            in_window;
+
   assign last_stage = stage_q == STAGE_W'(STAGES - 1);
-  assign phase_step = STEP_W'(error_q >>> PHASE_SHIFT[stage_q]);
-  assign rate_step = STEP_W'(error_q >>> RATE_SHIFT[stage_q]);
-  assign average_next = average_q + ((error_q - average_q) >>> AVERAGE_SHIFT);
-  assign in_window = (average_next < LOCK_WINDOW) && (average_next > -LOCK_WINDOW);
+  assign phase_box = (seen_sum >>> PHASE_SHIFT[stage_q]) - (seen_sum >>> (PHASE_SHIFT[stage_q] + 2));
+  assign seen_wide = STEP_W'(seen_sum) <<< BOX_SHIFT;
+  assign phase_step = STEP_W'(phase_box) <<< BOX_SHIFT;
+  assign rate_step = STEP_W'((seen_wide >>> RATE_SHIFT[stage_q]) -
+                             (seen_wide >>> (RATE_SHIFT[stage_q] + 2)));
+  assign in_window = (seen_sum < LOCK_WINDOW_SUM) && (seen_sum > -LOCK_WINDOW_SUM);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      corrected_q <= '0;
+    end else if (error_valid_q && reload_q) begin
+      corrected_q <= '0;
+    end else if (estimate_q) begin
+      corrected_q <= corrected_q + phase_box;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stage_q       <= '0;
       stage_count_q <= '0;
-      average_q     <= '0;
       good_q        <= '0;
       locked_q      <= 1'b0;
-    end else if (error_valid_q) begin
-      if (reload_q) begin
-        stage_q       <= '0;
+    end else if (error_valid_q && reload_q) begin
+      stage_q       <= '0;
+      stage_count_q <= '0;
+      good_q        <= '0;
+      locked_q      <= 1'b0;
+    end else if (estimate_q) begin
+      if (!last_stage && (stage_count_q == STAGE_MARKS[stage_q] - 1'b1)) begin
+        stage_q       <= stage_q + 1'b1;
         stage_count_q <= '0;
-        average_q     <= '0;
-        good_q        <= '0;
-        locked_q      <= 1'b0;
-      end else begin
-        average_q <= average_next;
-        if (!last_stage && (stage_count_q == STAGE_MARKS[stage_q] - 1'b1)) begin
-          stage_q       <= stage_q + 1'b1;
-          stage_count_q <= '0;
-        end else if (!last_stage) begin
-          stage_count_q <= stage_count_q + 1'b1;
-        end
-        if (!(last_stage && in_window)) begin
-          good_q <= '0;
-        end else if (good_q != LOCK_MARKS) begin
-          good_q <= good_q + 1'b1;
-        end
-        if (last_stage && in_window && (good_q == LOCK_MARKS - 1'b1)) begin
-          locked_q <= 1'b1;
-        end
+      end else if (!last_stage) begin
+        stage_count_q <= stage_count_q + 1'b1;
+      end
+      if (!(last_stage && in_window)) begin
+        good_q <= '0;
+      end else if (good_q != LOCK_MARKS) begin
+        good_q <= good_q + 1'b1;
+      end
+      if (last_stage && in_window && (good_q == LOCK_MARKS - 1'b1)) begin
+        locked_q <= 1'b1;
       end
     end
   end
@@ -235,7 +295,7 @@ module kt_time_local
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rate_q <= LOCAL_INC_NOMINAL[STEP_W-1:0];
-    end else if (correct) begin
+    end else if (estimate_q) begin
       rate_q <= rate_q + rate_step;
     end
   end
@@ -254,7 +314,7 @@ module kt_time_local
   logic [STEP_W-1:0] step_q;
   logic [STEP_W-1:0] step_next;
 
-  assign step_next = rate_q + feed_q + (correct ? phase_step : '0);
+  assign step_next = rate_q + feed_q + (estimate_q ? phase_step : '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -271,18 +271,40 @@ std::vector<Settings> tests() {
   return list;
 }
 
+// Longer sweep, outside the CI test set: more clock offsets and phases of the first edge.
+std::vector<Settings> sweep_tests() {
+  std::vector<Settings> list;
+  const double offsets[] = {-100.0, -75.0, -50.0, -25.0, -16.6, 0.0, 25.0, 50.0, 75.0, 100.0};
+  const double phases[] = {0.37, 2.1, 3.31, 4.7, 5.9};
+  for (double ppm : offsets) {
+    for (double phase : phases) {
+      Settings s;
+      char name[64];
+      std::snprintf(name, sizeof name, "sweep_%+.1fppm_%.2fns", ppm, phase);
+      s.name = name;
+      s.xgmii_ppm = ppm;
+      s.phase = phase;
+      s.run_ns = 200000.0;
+      list.push_back(s);
+    }
+  }
+  return list;
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   std::string only;
   bool list = false;
+  bool sweep = false;
   for (int i = 1; i < argc; i++) {
     if (!strcmp(argv[i], "--list")) list = true;
+    if (!strcmp(argv[i], "--sweep")) sweep = true;
     if (!strncmp(argv[i], "--test=", 7)) only = argv[i] + 7;
   }
   int failed = 0, passed = 0;
-  for (const Settings &s : tests()) {
+  for (const Settings &s : sweep ? sweep_tests() : tests()) {
     if (list) {
       printf("%s\n", s.name.c_str());
       continue;

@@ -10,19 +10,20 @@ TEST_TARGETS += test-time_local
 
 # Tests that fail on the current design, listed in the README's known issues. They still
 # run, and their failure is reported without failing the target.
-TIME_LOCAL_KNOWN_FAIL := fast_100ppm slow_100ppm rate_up step_second step_back domain_reset core_reset
+TIME_LOCAL_KNOWN_FAIL :=
 
-.PHONY: test-time_local
+.PHONY: test-time_local test-time_local-sweep
 $(TIME_LOCAL_TB_BIN): $(TIME_LOCAL_TB_SOURCES) $(TIME_LOCAL_TB_CPP)
 	mkdir -p $(TIME_LOCAL_TB_DIR)
 	$(VERILATE) $(VERILATE_FLAGS) --cc --exe --build -Mdir $(TIME_LOCAL_TB_DIR) \
 		--top-module kt_time_local_tb_top $(TIME_LOCAL_TB_SOURCES) $(abspath $(TIME_LOCAL_TB_CPP)) \
 		-CFLAGS "-std=c++17"
 
-test-time_local: $(TIME_LOCAL_TB_BIN)
+# Each test runs in its own process. $(1) is the extra option of the run.
+define time_local_run
 	@passed=0; failed=0; known=0; \
-	for test in $$($(TIME_LOCAL_TB_BIN) --list); do \
-		if $(TIME_LOCAL_TB_BIN) --test=$$test > $(TIME_LOCAL_TB_DIR)/$$test.log 2>&1; then \
+	for test in $$($(TIME_LOCAL_TB_BIN) --list $(1)); do \
+		if $(TIME_LOCAL_TB_BIN) $(1) --test=$$test > $(TIME_LOCAL_TB_DIR)/$$test.log 2>&1; then \
 			passed=$$((passed + 1)); grep -E '^PASS' $(TIME_LOCAL_TB_DIR)/$$test.log || true; \
 		elif [[ " $(TIME_LOCAL_KNOWN_FAIL) " == *" $$test "* ]]; then \
 			known=$$((known + 1)); grep -m 20 -vE '^ ' $(TIME_LOCAL_TB_DIR)/$$test.log || true; \
@@ -34,3 +35,11 @@ test-time_local: $(TIME_LOCAL_TB_BIN)
 	done; \
 	echo "$@: $$passed passed, $$failed failed, $$known known failures"; \
 	test $$((passed + failed + known)) -gt 0 && test $$failed -eq 0
+endef
+
+test-time_local: $(TIME_LOCAL_TB_BIN)
+	$(call time_local_run,)
+
+# More clock offsets and phases, outside the CI test set
+test-time_local-sweep: $(TIME_LOCAL_TB_BIN)
+	$(call time_local_run,--sweep)
