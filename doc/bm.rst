@@ -101,12 +101,14 @@ of a frame. The last cell of a frame has no successor, and its link word is left
 was.
 
 The egress half requests at most one read per cycle (``rd_valid``, ``rd_cell``,
-``rd_data_en``). The data bank and the link RAM are accessed in the next cycle, and
-``rd_data`` and ``rd_next`` are valid in the cycle after that. With ``rd_data_en`` low only
+``rd_data_en``). The data bank and the link RAM are accessed in the next cycle, and their
+outputs are registered in the cycle after that, so ``rd_data`` and ``rd_next`` are valid two
+cycles after the access and leave the cell RAM block from flops. With ``rd_data_en`` low only
 the link RAM is read. The cell write of a cycle always goes to another bank than the read of
-that cycle, because its bank is chosen one cycle ahead from the read request. The bank is
-taken from ``rd_data_bank``, a one-hot register that the egress half loads with the grant,
-so the bank choice does not wait for the read cell to be selected.
+that cycle, because its bank is chosen one cycle ahead from the read request. The egress
+half's read arbiter names the data bank of the read it grants, one-hot, a cycle before the
+read is issued (``rd_bank_next``). The allocator registers it, so the bank choice starts from
+a flop and does not wait for the read cell to be selected.
 
 Meta words
 ----------
@@ -277,16 +279,21 @@ Frees
 Cells reach the free lists from two sources: the egress half (``free_valid``, at most one
 per cycle, always taken) and the writers, which free the cell lists of dropped frames. One
 writer free per cycle is granted, round robin among the writers, and a dropped frame frees
-one cell per grant without reading any link. A writer's request is registered and rests
-for one cycle after each grant, so one writer frees at most one cell every second cycle. A
-frame slot becomes free after its last cell is granted.
+one cell per grant without reading any link. The grant (``free_grant``) is registered. In
+the cycle the writer sees it, the allocator takes the free from the writer's request
+registers, which the writer holds unchanged from its request until the grant. The writer
+granted last is passed over in that cycle, and its request rests for one cycle after the
+grant, so one writer frees at most one cell every third cycle. A frame slot becomes free
+after its last cell is granted.
 
 Each bank has a staging queue of four entries in front of its free list. Both sources can
 write it in one cycle and it drains one entry per cycle into the list, a FIFO of row
 numbers in a 1R1W RAM of ``NUM_CELLS / 4`` words. A writer free waits while its bank's
-staging queue has fewer than two free entries. A read-ahead buffer of two rows in front of
-each list lets the write stage take a cell from any bank in any cycle. Together the banks
-take up to four frees per cycle, twice what can arrive, so frees never fall behind writes.
+staging queue has fewer than two free entries, checked in the cycle of arbitration. The
+free enters the queue a cycle later, and the queue of four entries still has room for it.
+A read-ahead buffer of two rows in front of each list lets the write stage take a cell from
+any bank in any cycle. Together the banks take up to four frees per cycle, twice what can
+arrive, so frees never fall behind writes.
 
 ``FREE_CELLS`` rises by each free as it enters a staging queue and falls by each cell
 taken by the write stage.
@@ -346,10 +353,11 @@ Checker modules are bound to the unit for simulation:
      - Decision sequence tag equals the context's decision count, a decision only follows
        its start, fewer than 16 decisions outstanding per context. A cell is allocated only
        when free and freed only when allocated, and never freed twice in one cycle. The
-       free count equals the number of cells not allocated. ``rd_data_bank`` matches the
-       read. No write to the bank being read, no data read of a free cell. Reservations
-       never exceed free descriptors, every append has one. Port counts stay within
-       ``NUM_CELLS``.
+       free count equals the number of cells not allocated. A free grant goes to one writer
+       that requested in the cycle before and still names the freed cell. The registered
+       read bank matches the read. No write to the bank being read, no data read of a free
+       cell. Reservations never exceed free descriptors, every append has one. Port counts
+       stay within ``NUM_CELLS``.
    * - ``kt_bm_writer_chk``
      - No start inside an open frame, every live decision finds its frame, staging and cell
        lists never overflow, a free grant only answers a request, no allocation in the

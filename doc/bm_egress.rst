@@ -123,7 +123,7 @@ before.
 
 A reader asks for a read when it has the cell number and, for a data read, a credit.
 Within a frame the next cell number arrives with ``rd_next``, which limits a stream to one
-cell read in four cycles inside a frame, about 90 M cells/s against the 19.5 M cells/s of a
+cell read in five cycles inside a frame, about 72 M cells/s against the 19.5 M cells/s of a
 10 Gb/s stream. A stream starts with ``TX_CELL_CREDITS`` credits, spends one per data
 read at issue and gets one back with each ``credit`` pulse of the sink.
 
@@ -135,10 +135,11 @@ The arbiter grants one of the requesting streams per cycle into a register. Expr
 round robin from the stream after the last one granted in that group. A stream granted in
 one cycle is masked in the next, because its request does not yet show the read.
 
-With the grant the arbiter registers the data bank of the granted read as a one-hot word
-(``rd_data_bank``), zero for a links-only read. ``kt_bm`` steers its cell write of the next
-cycle away from that bank. A requesting reader keeps its cell number and drain mode until
-its read is issued, so the bank taken at arbitration is the bank that is read.
+In the cycle of arbitration the arbiter gives the data bank of the read it grants as a
+one-hot word (``rd_bank_next``), zero for a links-only read. ``kt_bm`` registers it and
+steers its cell write of the cycle after the read away from that bank. A requesting reader
+keeps its cell number and drain mode until its read is issued, so the bank taken at
+arbitration is the bank that is read.
 
 .. list-table::
    :header-rows: 1
@@ -146,16 +147,19 @@ its read is issued, so the bank taken at arbitration is the bank that is read.
    * - Cycle
      - Step
    * - A
-     - Arbitration from the readers' registered state, grant and its data bank registered
+     - Arbitration from the readers' registered state, ``rd_bank_next``, grant registered
    * - P0
      - ``rd_valid``, ``rd_cell`` and ``rd_data_en`` of the granted reader. The reader takes a
        credit and steps. The count RAM is read for a shared cell.
    * - P1
      - ``kt_bm`` reads the data bank and the link RAM. The count is raised and written back.
    * - P2
-     - ``rd_data`` and ``rd_next`` arrive. The link goes back to the reader. ``free_valid``,
-       ``release_valid`` and ``egress_drop`` are driven.
+     - ``kt_bm`` registers the data and the link. The meta word of a first cell arrives
+       and is held for a cycle. ``free_valid``, ``release_valid`` and ``egress_drop`` are
+       driven.
    * - P3
+     - ``rd_data`` and ``rd_next`` arrive. The link goes back to the reader.
+   * - P4
      - The cell is in the stream output register (``valid`` of its stream)
 
 Because only one cell is read per cycle, cell data and the first-cell fields sit in one
@@ -166,8 +170,8 @@ Latency
 -------
 
 A dequeue that reaches an idle reader with credit, and wins the arbiter at once, shows its
-first cell at the stream five cycles after ``deq_valid`` (13.9 ns at 360 MHz). With the two
-cycles from ``stream_want`` to ``deq_valid`` in the scheduler that is seven cycles. An
+first cell at the stream six cycles after ``deq_valid`` (16.7 ns at 360 MHz). With the two
+cycles from ``stream_want`` to ``deq_valid`` in the scheduler that is eight cycles. An
 express stream waits in the arbiter for at most the other express streams, one cycle each.
 
 Reference counts and frees
@@ -183,8 +187,9 @@ numbers match. Older writes are visible in the RAM.
 After reset the count RAM is written with zeros, one word per cycle, and ``init_done`` waits
 for it.
 
-A cell is freed at P2, after its data and link were read at P1, so ``kt_bm`` may reuse it
-at once.
+A cell is freed at P2, after its data and link were read at P1 and in the cycle their
+outputs are registered, so ``kt_bm`` may reuse it at once. The reader gets the link a cycle
+after the free, from that register.
 
 Link down and drain
 -------------------
@@ -278,14 +283,15 @@ Ports
      - out
      - 1
      - 0 for a links-only read, the data bank is not selected
-   * - ``rd_data_bank``
+   * - ``rd_bank_next``
      - out
      - 4
-     - Data bank of the read in P0, one-hot, zero without a data read. Registered.
+     - Data bank of the read in the next cycle, one-hot, zero without a data read. Not
+       registered.
    * - ``rd_data``, ``rd_next``
      - in
      - 512, ``CELL_ID_W``
-     - Cell data and successor in P2
+     - Cell data and successor in P3
    * - ``rd_meta_en``
      - out
      - 1

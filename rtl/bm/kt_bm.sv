@@ -99,7 +99,7 @@ module kt_bm
   logic                                                          rd_valid;
   logic       [CELL_ID_W-1:0]                                    rd_cell;
   logic                                                          rd_data_en;
-  logic       [NUM_BANKS-1:0]                                    rd_data_bank;
+  logic       [NUM_BANKS-1:0]                                    rd_bank_next;
   logic       [   CELL_W-1:0]                                    rd_data;
   logic       [CELL_ID_W-1:0]                                    rd_next;
   logic                                                          rd_meta_en;
@@ -247,7 +247,7 @@ module kt_bm
       .head_tclass     (head_tclass),
       .alloc_valid     (alloc_valid),
       .list_cell       (list_cell),
-      .rd_data_bank    (rd_data_bank),
+      .rd_bank_next    (rd_bank_next),
       .wr_valid        (wr_valid),
       .wr_cell         (wr_cell),
       .wr_data         (wr_data),
@@ -409,7 +409,7 @@ module kt_bm
       .rd_valid        (rd_valid),
       .rd_cell         (rd_cell),
       .rd_data_en      (rd_data_en),
-      .rd_data_bank    (rd_data_bank),
+      .rd_bank_next    (rd_bank_next),
       .rd_data         (rd_data),
       .rd_next         (rd_next),
       .rd_meta_en      (rd_meta_en),

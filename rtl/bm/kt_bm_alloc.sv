@@ -27,8 +27,8 @@ module kt_bm_alloc
     output logic       [  NUM_CTX-1:0]                alloc_valid,
     output logic       [CELL_ID_W-1:0]                list_cell,         // allocated last cycle
 
-    // READ FIXED ONE CYCLE AHEAD
-    input logic [NUM_BANKS-1:0] rd_data_bank,  // one-hot, registered
+    // READ OF THE NEXT CYCLE
+    input logic [NUM_BANKS-1:0] rd_bank_next,  // one-hot, zero without a data read
 
     // CELL AND LINK WRITE, IN THE CYCLE OF THAT READ
     output logic                 wr_valid,
@@ -50,7 +50,7 @@ module kt_bm_alloc
     input  port_mask_t [NUM_CTX-1:0]                free_mask,
     input  tclass_t    [NUM_CTX-1:0]                free_tclass,
     input  logic       [NUM_CTX-1:0][ FANOUT_W-1:0] free_unreserve,
-    output logic       [NUM_CTX-1:0]                free_grant,
+    output logic       [NUM_CTX-1:0]                free_grant,       // registered
 
     output logic                      uncharge_valid,
     output port_mask_t                uncharge_mask,
@@ -104,6 +104,7 @@ module kt_bm_alloc
   logic                 write_grant_valid;
   logic [CTX_IDX_W-1:0] write_grant_index;
   logic                 alloc_valid_q;
+  logic                 alloc_data_q;  // copy of alloc_valid_q for the wide enables
   logic [CTX_IDX_W-1:0] alloc_ctx_q;
   logic                 alloc_go;
   logic                 alloc_load;
@@ -131,22 +132,34 @@ module kt_bm_alloc
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       alloc_valid_q <= 1'b0;
+      alloc_data_q  <= 1'b0;
       alloc_ctx_q   <= '0;
     end else if (alloc_load && (write_grant_valid || alloc_valid_q)) begin
       alloc_valid_q <= write_grant_valid;
+      alloc_data_q  <= write_grant_valid;
       alloc_ctx_q   <= write_grant_index;
     end
   end
 
   // BANK STEERING
-  // The bank that the reader accesses in the write cycle is never chosen.
+  // The bank that the reader accesses in the write cycle is never chosen. The read arbiter
+  // names it a cycle ahead and it is registered here, so that alloc_valid starts from flops.
+  logic [NUM_BANKS-1:0] rd_bank_q;
   logic [NUM_BANKS-1:0] bank_candidate;
   logic                 bank_found;
   logic [   BANK_W-1:0] bank_index;
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_bank_q <= '0;
+    end else if ((rd_bank_next | rd_bank_q) != '0) begin
+      rd_bank_q <= rd_bank_next;
+    end
+  end
+
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      bank_candidate[bank] = bank_avail[bank] && !rd_data_bank[bank];
+      bank_candidate[bank] = bank_avail[bank] && !rd_bank_q[bank];
     end
   end
 
@@ -186,26 +199,40 @@ module kt_bm_alloc
     end
   end
 
+  // The wide data registers load whenever a writer waits in this stage, so that the bank
+  // choice does not drive their enables. They are read only after an allocation.
   always_ff @(posedge clk) begin
-    if (alloc_go) begin
-      wr_cell       <= alloc_cell;
+    if (alloc_data_q) begin
       wr_data       <= head_data[alloc_ctx_q];
       link_addr     <= head_prev[alloc_ctx_q];
-      link_data     <= alloc_cell;
-      list_cell     <= alloc_cell;
       charge_mask   <= head_charge_mask[alloc_ctx_q];
       charge_tclass <= head_tclass[alloc_ctx_q];
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (alloc_go) begin
+      wr_cell   <= alloc_cell;
+      link_data <= alloc_cell;
+      list_cell <= alloc_cell;
+    end
+  end
+
   // WRITER FREE ARBITER
+  // The grant is registered, and the granted writer keeps its request unchanged until it
+  // sees the grant, so the free is taken from the writer's registers in the grant cycle. The
+  // writer still requests then, so the writer granted last is passed over.
   logic [  NUM_CTX-1:0] free_eligible;
   logic                 free_grant_valid;
   logic [CTX_IDX_W-1:0] free_grant_index;
+  logic [  NUM_CTX-1:0] free_grant_d;
+  logic                 free_grant_valid_q;
+  logic                 free_grant_cell_q;
+  logic [CTX_IDX_W-1:0] free_grant_index_q;
 
   always_comb begin
     for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-      free_eligible[ctx] = free_request[ctx] &&
+      free_eligible[ctx] = free_request[ctx] && !free_grant[ctx] &&
           (!free_has_cell[ctx] || bank_writer_room[free_cell[ctx][BANK_W-1:0]]);
     end
   end
@@ -222,19 +249,40 @@ module kt_bm_alloc
   );
 
   always_comb begin
-    free_grant = '0;
-    free_grant[free_grant_index] = free_grant_valid;
+    free_grant_d = '0;
+    free_grant_d[free_grant_index] = free_grant_valid;
   end
 
-  assign writer_free_go   = free_grant_valid && free_has_cell[free_grant_index];
-  assign writer_free_cell = free_cell[free_grant_index];
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_grant         <= '0;
+      free_grant_valid_q <= 1'b0;
+      free_grant_cell_q  <= 1'b0;
+    end else if (free_grant_valid || free_grant_valid_q) begin
+      free_grant         <= free_grant_d;
+      free_grant_valid_q <= free_grant_valid;
+      free_grant_cell_q  <= free_grant_valid && free_has_cell[free_grant_index];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (free_grant_valid) begin
+      free_grant_index_q <= free_grant_index;
+    end
+  end
+
+  // WRITER FREE
+  // The room of the staging queue was checked a cycle before the free enters it. Its queue
+  // still has room for it, because a writer free is only granted while two entries are free.
+  assign writer_free_go   = free_grant_cell_q;
+  assign writer_free_cell = free_cell[free_grant_index_q];
   assign writer_free_row  = writer_free_cell[CELL_ID_W-1:BANK_W];
 
   logic uncharge_d;
   logic unreserve_d;
 
-  assign uncharge_d  = writer_free_go && (free_mask[free_grant_index] != '0);
-  assign unreserve_d = free_grant_valid && (free_unreserve[free_grant_index] != '0);
+  assign uncharge_d  = writer_free_go && (free_mask[free_grant_index_q] != '0);
+  assign unreserve_d = free_grant_valid_q && (free_unreserve[free_grant_index_q] != '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -242,14 +290,14 @@ module kt_bm_alloc
       unreserve      <= '0;
     end else if (uncharge_d || unreserve_d || uncharge_valid || (unreserve != '0)) begin
       uncharge_valid <= uncharge_d;
-      unreserve      <= unreserve_d ? free_unreserve[free_grant_index] : '0;
+      unreserve      <= unreserve_d ? free_unreserve[free_grant_index_q] : '0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (uncharge_d) begin
-      uncharge_mask   <= free_mask[free_grant_index];
-      uncharge_tclass <= free_tclass[free_grant_index];
+      uncharge_mask   <= free_mask[free_grant_index_q];
+      uncharge_tclass <= free_tclass[free_grant_index_q];
     end
   end
 

@@ -11,7 +11,7 @@ module kt_bm_cell_ram
     input logic clk,
     input logic rst_n,
 
-    // READ, REQUESTED ONE CYCLE BEFORE THE ACCESS
+    // READ, REQUESTED A CYCLE BEFORE THE ACCESS, OUT TWO CYCLES AFTER IT
     input  logic                 rd_valid,
     input  logic [CELL_ID_W-1:0] rd_cell,
     input  logic                 rd_data_en,
@@ -32,14 +32,20 @@ module kt_bm_cell_ram
   logic                 access_data_q;
   logic [CELL_ID_W-1:0] access_cell_q;
   logic [   BANK_W-1:0] out_bank_q;
+  logic                 out_q;
+  logic                 out_data_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       access_q      <= 1'b0;
       access_data_q <= 1'b0;
-    end else if (rd_valid || access_q) begin
+      out_q         <= 1'b0;
+      out_data_q    <= 1'b0;
+    end else if (rd_valid || access_q || out_q) begin
       access_q      <= rd_valid;
       access_data_q <= rd_valid && rd_data_en;
+      out_q         <= access_q;
+      out_data_q    <= access_data_q;
     end
   end
 
@@ -78,9 +84,9 @@ module kt_bm_cell_ram
     );
   end
 
-  assign rd_data = bank_rdata[out_bank_q];
-
   // LINKS
+  logic [CELL_ID_W-1:0] link_rdata;
+
   kt_ram_1r1w #(
       .DEPTH(NUM_CELLS),
       .WIDTH(CELL_ID_W)
@@ -88,10 +94,26 @@ module kt_bm_cell_ram
       .clk       (clk),
       .read      (access_q),
       .read_addr (access_cell_q),
-      .read_data (rd_next),
+      .read_data (link_rdata),
       .write     (link_write),
       .write_addr(link_addr),
       .write_data(link_data)
   );
+
+  // OUTPUT REGISTERS
+  // Both outputs leave the block from flops, because the macros sit far from the ports. The
+  // RAM outputs are taken in the cycle after the access, before a write in that cycle can
+  // change them.
+  always_ff @(posedge clk) begin
+    if (out_data_q) begin
+      rd_data <= bank_rdata[out_bank_q];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_q) begin
+      rd_next <= link_rdata;
+    end
+  end
 
 endmodule

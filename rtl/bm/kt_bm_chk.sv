@@ -21,7 +21,10 @@ module kt_bm_chk
 
     input logic [  NUM_CTX-1:0]                alloc_valid,
     input logic [CELL_ID_W-1:0]                alloc_cell,
+    input logic                                writer_free,
+    input logic [CELL_ID_W-1:0]                writer_cell,
     input logic [  NUM_CTX-1:0]                free_grant,
+    input logic [  NUM_CTX-1:0]                free_request,
     input logic [  NUM_CTX-1:0]                free_has_cell,
     input logic [  NUM_CTX-1:0][CELL_ID_W-1:0] free_cell,
     input logic                                reader_free,
@@ -84,29 +87,47 @@ module kt_bm_chk
         waiting_q[ctx] < (SEQ_W + 1)'(NUM_DEC_SEQ));
   end
 
+  // WRITER FREE GRANTS
+  // The grant is registered, so the granted writer must still hold the request it made in the
+  // cycle before, and the allocator frees exactly the cell that request names.
+  logic                 grant_cell_seen;
+
+  always_comb begin
+    grant_cell_seen = 1'b0;
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      if (free_grant[ctx] && free_has_cell[ctx] && (free_cell[ctx] == writer_cell)) begin
+        grant_cell_seen = 1'b1;
+      end
+    end
+  end
+
+  a_free_grant_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(free_grant));
+  a_free_grant_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) (free_grant & $past(free_grant)) == '0);
+  a_free_grant_requested :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (free_grant & ~$past(free_request)) == '0);
+  for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_grant
+    a_free_grant_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        free_grant[ctx] |-> (free_cell[ctx] == $past(free_cell[ctx])) &&
+        (free_has_cell[ctx] == $past(free_has_cell[ctx])));
+  end
+  a_free_grant_cell :
+  assert property (@(posedge clk) disable iff (!rst_n) writer_free |-> grant_cell_seen)
+  else $error("writer free of cell %0d not matched by the granted request", writer_cell);
+
   // CELL OWNERSHIP
   // A cell is allocated only while free and freed only while allocated.
   logic [NUM_CELLS-1:0] owned_q;
   logic                 alloc_any;
-  logic                 writer_free;
-  logic [CELL_ID_W-1:0] writer_cell;
   logic                 alloc_twice;
   logic                 writer_free_twice;
   logic                 reader_free_twice;
   logic                 free_same_cell;
 
   assign alloc_any = alloc_valid != '0;
-
-  always_comb begin
-    writer_free = 1'b0;
-    writer_cell = '0;
-    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-      if (free_grant[ctx] && free_has_cell[ctx]) begin
-        writer_free = 1'b1;
-        writer_cell = free_cell[ctx];
-      end
-    end
-  end
 
   assign alloc_twice       = alloc_any && owned_q[alloc_cell];
   assign writer_free_twice = writer_free && !owned_q[writer_cell];
@@ -203,7 +224,10 @@ bind kt_bm kt_bm_chk #(
     .dec_seq        (decision.seq),
     .alloc_valid    (alloc_valid),
     .alloc_cell     (u_alloc.alloc_cell),
+    .writer_free    (u_alloc.writer_free_go),
+    .writer_cell    (u_alloc.writer_free_cell),
     .free_grant     (free_grant),
+    .free_request   (free_request),
     .free_has_cell  (free_has_cell),
     .free_cell      (free_cell),
     .reader_free    (reader_free),
@@ -211,7 +235,7 @@ bind kt_bm kt_bm_chk #(
     .rd_valid       (rd_valid),
     .rd_cell        (rd_cell),
     .rd_data_en     (rd_data_en),
-    .rd_data_bank   (rd_data_bank),
+    .rd_data_bank   (u_alloc.rd_bank_q),
     .wr_valid       (wr_valid),
     .wr_bank        (wr_cell[BANK_W-1:0]),
     .free_cells     (free_cells),

@@ -11,7 +11,7 @@ module kt_bm_eg_arbiter #(
     output logic grant_valid,  // registered, the read is issued in this cycle
     output logic [INDEX_W-1:0] grant_index,
     output logic [NUM_STREAMS-1:0] grant,
-    output logic [NUM_BANKS-1:0] grant_bank
+    output logic [NUM_BANKS-1:0] next_bank  // data bank of the grant of the next cycle
 );
 
   // Even streams below the CPU stream are express.
@@ -28,7 +28,6 @@ module kt_bm_eg_arbiter #(
   logic [NUM_STREAMS-1:0] grant_q;
   logic [    INDEX_W-1:0] grant_index_q;
   logic                   grant_valid_q;
-  logic [  NUM_BANKS-1:0] grant_bank_q;
   logic [NUM_STREAMS-1:0] express_after_q;  // streams after the last express grant
   logic [NUM_STREAMS-1:0] other_after_q;
 
@@ -38,6 +37,8 @@ module kt_bm_eg_arbiter #(
   logic [NUM_STREAMS-1:0] upper;
   logic                   pick_express;
   logic                   pick_valid;
+  logic [NUM_STREAMS-1:0] pick_set;
+  logic [NUM_STREAMS-1:0] pick_one;
   logic [    INDEX_W-1:0] pick_index;
   logic [NUM_STREAMS-1:0] pick_after;
   logic [  NUM_BANKS-1:0] pick_bank;
@@ -51,15 +52,13 @@ module kt_bm_eg_arbiter #(
   assign pick_valid   = |group;
 
   // LOWEST REQUEST AFTER THE POINTER, ELSE LOWEST
+  assign pick_set = (|upper) ? upper : group;
+  assign pick_one = pick_set & ~(pick_set - NUM_STREAMS'(1));
+
   always_comb begin
     pick_index = '0;
-    for (int stream = NUM_STREAMS - 1; stream >= 0; stream--) begin
-      if (group[stream]) pick_index = INDEX_W'(stream);
-    end
-    if (|upper) begin
-      for (int stream = NUM_STREAMS - 1; stream >= 0; stream--) begin
-        if (upper[stream]) pick_index = INDEX_W'(stream);
-      end
+    for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+      if (pick_one[stream]) pick_index |= INDEX_W'(stream);
     end
   end
 
@@ -69,12 +68,12 @@ module kt_bm_eg_arbiter #(
     end
   end
 
-  // The data bank of the grant is registered here, so that the write steering of the next
-  // cycle starts from a flop and not from the read cell select.
+  // The data bank of the grant leaves before the grant register, and the write steering
+  // registers it, so that it starts from a flop and not from the read cell select.
   always_comb begin
     pick_bank = '0;
     for (int stream = 0; stream < NUM_STREAMS; stream++) begin
-      if (pick_index == INDEX_W'(stream)) pick_bank = request_bank[stream];
+      if (pick_one[stream]) pick_bank |= request_bank[stream];
     end
   end
 
@@ -83,14 +82,12 @@ module kt_bm_eg_arbiter #(
     if (!rst_n) begin
       grant_valid_q   <= 1'b0;
       grant_q         <= '0;
-      grant_bank_q    <= '0;
       express_after_q <= '1;
       other_after_q   <= '1;
     end else begin
       if (pick_valid || grant_valid_q) begin
         grant_valid_q <= pick_valid;
         grant_q       <= pick_valid ? (NUM_STREAMS'(1) << pick_index) : '0;
-        grant_bank_q  <= pick_valid ? pick_bank : '0;
       end
       if (pick_valid && pick_express) begin
         express_after_q <= pick_after;
@@ -110,6 +107,6 @@ module kt_bm_eg_arbiter #(
   assign grant_valid = grant_valid_q;
   assign grant_index = grant_index_q;
   assign grant       = grant_q;
-  assign grant_bank  = grant_bank_q;
+  assign next_bank   = pick_valid ? pick_bank : '0;
 
 endmodule

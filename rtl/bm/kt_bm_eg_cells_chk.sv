@@ -108,7 +108,7 @@ bind kt_bm_egress kt_bm_eg_cells_chk #(
     .rd_valid        (rd_valid),
     .rd_data_en      (rd_data_en),
     .rd_cell         (rd_cell),
-    .link_valid      (p2_valid_q && !p2_q.last),
+    .link_valid      (p3_valid_q && !p3_q.last),
     .rd_next         (rd_next),
     .free_valid      (free_valid),
     .free_cell       (free_cell),

@@ -24,7 +24,7 @@ module kt_bm_egress #(
     output logic                                  rd_valid,
     output logic            [      CELL_ID_W-1:0] rd_cell,
     output logic                                  rd_data_en,
-    output logic            [      NUM_BANKS-1:0] rd_data_bank,
+    output logic            [      NUM_BANKS-1:0] rd_bank_next,
     input  logic            [ kt_pkg::CELL_W-1:0] rd_data,
     input  logic            [      CELL_ID_W-1:0] rd_next,
     output logic                                  rd_meta_en,
@@ -153,11 +153,17 @@ module kt_bm_egress #(
   logic                    grant_valid;
   logic  [   STREAM_W-1:0] grant_index;
 
-  // Read pipeline: P0 issues the read, kt_bm accesses the RAMs in P1, data returns in P2.
+  // Read pipeline: P0 issues the read, kt_bm accesses the RAMs in P1, the count is settled in
+  // P2, and data and link return in P3.
   logic                    p1_valid_q;
   read_t                   p1_q;
   logic                    p2_valid_q;
   read_t                   p2_q;
+  logic                    p3_valid_q;
+  // The release and drop fields are used up at P2.
+  /* verilator lint_off UNUSEDSIGNAL */
+  read_t                   p3_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_reader
     localparam int unsigned PORT = stream / 2;
@@ -176,8 +182,9 @@ module kt_bm_egress #(
     assign load = sched.deq_valid && (sched.deq_stream == CTX_W'(stream));
     assign port_down = (stream < 2 * NUM_PORTS) ? port_down_q[PORT] : 1'b0;
     assign reader_in_flight[stream] = (p1_valid_q && (p1_q.stream == STREAM_W'(stream))) ||
-        (p2_valid_q && (p2_q.stream == STREAM_W'(stream)));
-    assign reader_link[stream] = p2_valid_q && !p2_q.last && (p2_q.stream == STREAM_W'(stream));
+        (p2_valid_q && (p2_q.stream == STREAM_W'(stream))) ||
+        (p3_valid_q && (p3_q.stream == STREAM_W'(stream)));
+    assign reader_link[stream] = p3_valid_q && !p3_q.last && (p3_q.stream == STREAM_W'(stream));
     assign reader_credit[stream] = stream_out[stream].credit;
     assign reader_done[stream] = stream_out[stream].done;
     assign reader_bank[stream] = read_drain ? '0 :
@@ -256,7 +263,7 @@ module kt_bm_egress #(
       .grant_valid (grant_valid),
       .grant_index (grant_index),
       .grant       (reader_grant),
-      .grant_bank  (rd_data_bank)
+      .next_bank   (rd_bank_next)
   );
 
   // P0 ISSUE
@@ -281,17 +288,21 @@ module kt_bm_egress #(
       .ready      (count_ready)
   );
 
-  // P1 AND P2
+  // P1 TO P3
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       p1_valid_q <= 1'b0;
       p2_valid_q <= 1'b0;
+      p3_valid_q <= 1'b0;
     end else begin
       if (grant_valid || p1_valid_q) begin
         p1_valid_q <= grant_valid;
       end
       if (p1_valid_q || p2_valid_q) begin
         p2_valid_q <= p1_valid_q;
+      end
+      if (p2_valid_q || p3_valid_q) begin
+        p3_valid_q <= p2_valid_q;
       end
     end
   end
@@ -302,6 +313,9 @@ module kt_bm_egress #(
     end
     if (p1_valid_q) begin
       p2_q <= p1_q;
+    end
+    if (p2_valid_q) begin
+      p3_q <= p2_q;
     end
   end
 
@@ -332,12 +346,12 @@ module kt_bm_egress #(
   logic    [      CELL_W-1:0] out_data_q;
   logic    [      WORD_W-1:0] out_meta_q;
 
-  assign cell_out = p2_valid_q && !p2_q.drain;
+  assign cell_out = p3_valid_q && !p3_q.drain;
 
   always_comb begin
     out_cell = '0;
     if (cell_out) begin
-      out_cell[p2_q.stream] = 1'b1;
+      out_cell[p3_q.stream] = 1'b1;
     end
   end
 
@@ -353,20 +367,29 @@ module kt_bm_egress #(
 
   always_ff @(posedge clk) begin
     if (cell_out) begin
-      out_first_q    <= p2_q.first;
-      out_last_q     <= p2_q.last;
-      out_bytes_q    <= p2_q.bytes;
-      out_len_q      <= p2_q.len;
-      out_src_port_q <= p2_q.src_port;
-      out_tclass_q   <= p2_q.tclass;
-      out_reason_q   <= p2_q.reason;
+      out_first_q    <= p3_q.first;
+      out_last_q     <= p3_q.last;
+      out_bytes_q    <= p3_q.bytes;
+      out_len_q      <= p3_q.len;
+      out_src_port_q <= p3_q.src_port;
+      out_tclass_q   <= p3_q.tclass;
+      out_reason_q   <= p3_q.reason;
       out_data_q     <= rd_data;
     end
   end
 
+  // The meta RAM answers in P2, a cycle before the cell RAM, so its word waits a cycle.
+  logic [WORD_W-1:0] p3_meta_q;
+
   always_ff @(posedge clk) begin
-    if (cell_out && p2_q.first) begin
-      out_meta_q <= rd_meta;
+    if (p2_valid_q && !p2_q.drain && p2_q.first) begin
+      p3_meta_q <= rd_meta;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cell_out && p3_q.first) begin
+      out_meta_q <= p3_meta_q;
     end
   end
 

@@ -306,7 +306,8 @@ module kt_bm_writer
   assign free_cell_d = slot_free_cell[free_slot];
 
   // The request to the free arbiter is registered and pauses for a cycle after each grant,
-  // so the arbiter never sees a cell that was just granted.
+  // so the arbiter never sees a cell that was just granted. The grant comes a cycle after the
+  // allocator took the cell, so an open request keeps its cell and slot until then.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       free_valid_q <= 1'b0;
@@ -316,7 +317,7 @@ module kt_bm_writer
   end
 
   always_ff @(posedge clk) begin
-    if (free_request_d) begin
+    if (free_request_d && (!free_valid_q || free_grant)) begin
       free_slot_q    <= free_slot;
       free_has_cell  <= free_has_cell_d;
       free_cell      <= free_cell_d;

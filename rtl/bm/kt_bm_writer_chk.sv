@@ -54,7 +54,7 @@ module kt_bm_writer_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       alloc_valid |-> slot_alloc_q[head_slot] < FRAME_CELLS_W'(MAX_FRAME_CELLS));
   a_grant_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) free_grant |-> free_request);
+  assert property (@(posedge clk) disable iff (!rst_n) free_grant |-> $past(free_request));
   a_push_has_cells :
   assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> slot_busy_q != '0);
 
