@@ -23,3 +23,7 @@ export PLACE_DENSITY = 0.55
 
 # Reset inputs are timed once placement has built their trees.
 export KT_TIME_RESETS = 1
+
+# The macros are placed by hand, each with its pins facing a channel of its own, because
+# the router left its DRC violations at the pins of macros that faced another macro.
+export MACRO_PLACEMENT_TCL = $(DESIGN_DIR)/macros.tcl

@@ -22,3 +22,8 @@ export PLACE_DENSITY = 0.50
 
 # Reset inputs are timed once placement has built their trees.
 export KT_TIME_RESETS = 1
+
+# The macros are placed by hand, each with its pins facing a channel of its own, because
+# the router left its DRC violations at the pins of macros that the flow had placed close
+# together.
+export MACRO_PLACEMENT_TCL = $(DESIGN_DIR)/macros.tcl
