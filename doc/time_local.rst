@@ -56,42 +56,54 @@ Loop
 
 At every comparison the error ``e`` (mark plus delay, less the local time) is computed
 over two register stages, across a second boundary when the two are in neighbouring
-seconds. Then:
+seconds. A single error is dominated by the catch phase, so the loop acts on the sum of
+the last 20 errors, two sweeps of the phase, which cancels most of it. Each error enters a
+20-entry shift register in units of 2^-12 ns plus the phase corrections made before its
+mark. The sum as seen now is the running sum of the entries less 20 times the corrections
+made since the reload, so no stored entry is ever rewritten (24 bits, modulo 2^12 ns).
 
-- ``e >> PHASE_SHIFT`` is added once to the next increment (phase correction);
-- ``e >> RATE_SHIFT`` is added to the loop's own increment (rate correction);
+Once the shift register is full, each mark gives one estimate ``s`` (the sum seen now).
+Then:
+
+- ``3/4 x s >> PHASE_SHIFT`` is added once to the next increment (phase correction);
+- ``3/4 x s >> RATE_SHIFT`` is added to the loop's own increment (rate correction);
 - the distance between this mark and the previous one, less its nominal 269.444 ns, is
   scaled by 2^-6 + 2^-7 + 2^-12 (about 6.4 / 269.4) and kept as a feed of the core rate,
   so that a change of the core increment reaches the local increment within two marks.
   A distance more than 0.125 ns from nominal is a step and leaves the feed as it was.
 
-Every correction is an arithmetic shift or an add, and the time adder has two inputs: the
-phase correction rides on the increment of one cycle. After a reload the gains step down
-through four stages:
+Every gain is a pair of arithmetic shifts and a subtraction (x >> n less x >> (n + 2)),
+and the time adder has two inputs: the phase correction rides on the increment of one
+cycle. After a reload the gains step down through four stages:
 
 .. list-table::
    :header-rows: 1
 
    * - Stage
-     - Marks
+     - Estimates
      - ``PHASE_SHIFT``
      - ``RATE_SHIFT``
    * - 0
      - 16
-     - 2
-     - 11
+     - 5
+     - 14
    * - 1
      - 16
-     - 3
-     - 13
-   * - 2
-     - 32
-     - 4
+     - 6
      - 15
+   * - 2
+     - 24
+     - 7
+     - 17
    * - 3
      - from then on
-     - 5
-     - 17
+     - 8
+     - 19
+
+The sum over 20 marks cancels the catch phase exactly only when 20 marks move it by a
+whole number of cycles. Within 100 ppm of nominal 20 marks move it by 1.93 to 2.10 cycles,
+which leaves a slow ripple of the estimate of up to about 0.2 ns, and the low gains of the
+last stage keep most of it out of the time.
 
 Lock and capture
 ~~~~~~~~~~~~~~~~
@@ -106,17 +118,18 @@ We chose these constants:
    * - Capture limit
      - 8 ns, or a mark in another second than the local time and its neighbours
    * - Estimated error
-     - ``e`` averaged with a weight of 2^-5 per mark
+     - the mean of the 20 errors in the shift register, as seen now
    * - Lock window
-     - 0.5 ns on the estimated error
+     - 0.25 ns on the estimated error
    * - Lock count
-     - 31 marks in a row in the last stage with the estimate in the window
+     - 16 estimates in a row in the last stage with the estimated error in the window
 
 A comparison beyond the capture limit reloads the local time with the mark plus the mark
-path and three XGMII cycles (34.3555 ns), clears the lock and the average, and restarts the
-gain stages. It keeps the learnt increment. A step of the core time and a core reset are
-seen this way at the next mark. The domain's own reset clears the time, the increment
-(back to 6.4 ns), the feed and the lock.
+path and three XGMII cycles (34.3555 ns), clears the lock, the shift register and the
+corrections, and restarts the gain stages. It keeps the learnt increment. A step of the
+core time and a core reset are seen this way at the next mark. The domain's own reset
+clears the time, the increment (back to 6.4 ns), the feed and the lock. The first lock
+therefore comes no sooner than about 92 marks (24.8 us) after a reload.
 
 Stamps
 ------
@@ -148,46 +161,51 @@ causes. The lock time is taken from the start, the domain reset, the step or the
      - Longest lock
    * - nominal
      - both clocks nominal
-     - 0.372 ns
-     - 26.2 us
+     - 0.344 ns
+     - 25.1 us
    * - fast_100ppm
      - XGMII +100 ppm
-     - 0.400 ns
-     - 58.5 us
+     - 0.285 ns
+     - 32.4 us
    * - slow_100ppm
      - XGMII -100 ppm
-     - 0.334 ns
-     - 53.9 us
+     - 0.147 ns
+     - 25.1 us
    * - rate_up
      - XGMII -100 ppm, core increment +100 ppm at 150 us
-     - 0.231 ns
-     - 65.5 us
+     - 0.292 ns
+     - 25.1 us
    * - rate_down
      - XGMII +100 ppm, core increment -100 ppm at 150 us
-     - 0.261 ns
-     - 26.2 us
+     - 0.214 ns
+     - 25.1 us
    * - step_second
      - XGMII +50 ppm, step of +1 s 250 ns at 150 us
-     - 0.288 ns
-     - 61.3 us
+     - 0.240 ns
+     - 25.1 us
    * - step_back
      - XGMII -50 ppm, step of -1,000.5 ns at 150 us
-     - 0.668 ns
-     - 58.0 us
+     - 0.314 ns
+     - 28.9 us
    * - domain_reset
      - XGMII +100 ppm, reset of the domain at 150 us
-     - 0.322 ns
-     - 60.2 us
+     - 0.293 ns
+     - 31.6 us
    * - core_reset
      - XGMII -100 ppm, core reset at 150 us
-     - 0.268 ns
-     - 61.9 us
+     - 0.170 ns
+     - 28.0 us
 
-The targets of ``doc/time.rst`` are 0.4 ns and 40 us. Two tests meet both. Seven miss the
-lock time, and ``step_back`` also misses the error, so they are listed as known failures of
-the target. The error of one comparison is a sawtooth of +-3.2 ns that repeats about every
-ten marks, so the estimate that decides lock needs several sweeps, and the last stage's
-gains leave about 0.3 ns of ripple.
+Every test meets the targets of ``doc/time.rst`` (0.4 ns and 40 us). The stamps built on
+this time match the testbenches' own clock models to within 0.26 ns (``make test-rx_mm``,
+``make test-tx_mm``, which accept 0.8 ns).
+
+``make test-time_local-sweep`` (outside CI) runs 200 us at XGMII offsets of -100, -75,
+-50, -25, -16.6, 0, 25, 50, 75 and 100 ppm, each with five phases of the first XGMII
+edge. 48 of the 50 runs meet both targets. At -25 ppm with the first edge at 2.1 ns the
+error reaches 0.436 ns shortly after lock, and at +100 ppm with the first edge at 4.7 ns
+lock takes 45.8 us. The loop's gains were chosen on a scratch model of the loop and on
+these runs, so the margins are thin and depend on the phase at which the loop starts.
 
 Limits
 ------
@@ -197,6 +215,9 @@ Limits
   then carries the old time without ``UNCERTAIN``.
 - When the XGMII clock is about 16.6 ppm slow against the core clock, the catch phase
   moves by exactly a tenth of a cycle per mark and repeats every ten marks, so the average
-  resolves the phase only to 0.64 ns. This ratio was not simulated.
+  resolves the phase only to 0.64 ns and the error can stay up to 0.32 ns off. The sweep
+  includes this ratio and met the targets at its five phases.
+- The clock offsets above are those of the XGMII clock against a core clock at exactly
+  360 MHz. An offset of the core clock moves the catch phase in the same way.
 - A real first flop can go metastable and catch a toggle one edge late. That widens ``U``
   by the resolution time, which the mean delay does not include.

@@ -3,32 +3,42 @@ module kt_tx_mm_chk
   import kt_pkg::*;
   import kt_tx_mm_pkg::*;
 (
-    input logic                 core_clk,
-    input logic                 core_rst_n,
-    input logic                 beat_valid,
+    input logic                         core_clk,
+    input logic                         core_rst_n,
+    input logic                         beat_valid,
     // The checks read a few fields of the beat and the low bits of the lane.
     /* verilator lint_off UNUSEDSIGNAL */
-    input beat_t                beat,
-    input logic                 advance,
-    input logic                 fifo_write,
-    input logic                 fifo_full,
-    input logic                 tx_ready,
-    input logic                 emac_valid,
-    input logic                 emac_abort,
-    input logic                 emac_first,
-    input logic                 emac_last,
-    input logic                 pmac_valid,
-    input logic                 pmac_abort,
-    input logic                 pmac_first,
-    input logic                 pmac_last,
-    input logic    [HELD_W-1:0] emac_held,
-    input logic    [HELD_W-1:0] pmac_held,
-    input logic    [LANE_W-1:0] lane,
+    input beat_t                        beat,
+    input logic                         advance,
+    input logic                         fifo_write,
+    input logic                         fifo_full,
+    input logic                         tx_ready,
+    input logic                         emac_valid,
+    input logic                         emac_abort,
+    input logic                         emac_first,
+    input logic                         emac_last,
+    input logic                         pmac_valid,
+    input logic                         pmac_abort,
+    input logic                         pmac_first,
+    input logic                         pmac_last,
+    input logic    [        HELD_W-1:0] emac_held,
+    input logic    [        HELD_W-1:0] pmac_held,
+    input logic    [        LANE_W-1:0] lane,
     /* verilator lint_on UNUSEDSIGNAL */
-    input source_e              job_source,
-    input logic                 picks_new_pmac,
-    input logic                 hold_seen,
-    input logic                 underrun
+    input source_e                      job_source,
+    input logic                         picks_new_pmac,
+    input logic                         hold_seen,
+    input logic                         underrun,
+    // two-step stamps
+    input logic                         xgmii_tx_clk,
+    input logic                         xgmii_tx_rst_n,
+    input logic                         stamp_take,
+    input logic                         stamp_write_ready,
+    input logic                         stamp_full,
+    input logic                         two_step_valid,
+    input logic                         two_step_ready,
+    input logic    [TWO_STEP_TAG_W-1:0] two_step_tag,
+    input stamp_t                       two_step_stamp
 );
 
   logic beat_taken;
@@ -108,6 +118,21 @@ module kt_tx_mm_chk
   a_no_underrun :
   assert property (@(posedge core_clk) disable iff (!core_rst_n) !underrun);
 
+  // TWO-STEP STAMPS
+  // A stamp lost at a full FIFO would pair every later stamp with the wrong tag.
+  a_stamp_room :
+  assert property (@(posedge xgmii_tx_clk) disable iff (!xgmii_tx_rst_n)
+      stamp_take && stamp_write_ready |-> !stamp_full);
+
+  a_two_step_held :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      two_step_valid && !two_step_ready |=>
+      two_step_valid && $stable(
+      two_step_tag
+  ) && $stable(
+      two_step_stamp
+  ));
+
   // COVERAGE
   cover property (@(posedge core_clk) beat_taken && beat.kind == BEAT_TAIL && beat.crc_save);
   cover property (@(posedge core_clk) beat_taken && beat.kind == BEAT_HEADER && beat.continuation);
@@ -117,27 +142,36 @@ module kt_tx_mm_chk
 endmodule
 
 bind kt_tx_mm kt_tx_mm_chk tx_mm_chk (
-    .core_clk      (core_clk),
-    .core_rst_n    (core_rst_n),
-    .beat_valid    (beat_valid),
-    .beat          (beat),
-    .advance       (advance),
-    .fifo_write    (fifo_write),
-    .fifo_full     (fifo_full),
-    .tx_ready      (tx_ready),
-    .emac_valid    (emac_in.valid),
-    .emac_abort    (emac_in.abort),
-    .emac_first    (emac_in.first),
-    .emac_last     (emac_in.last),
-    .pmac_valid    (pmac_in.valid),
-    .pmac_abort    (pmac_in.abort),
-    .pmac_first    (pmac_in.first),
-    .pmac_last     (pmac_in.last),
-    .emac_held     (emac_held),
-    .pmac_held     (pmac_held),
-    .lane          (u_ctl.lane_q),
-    .job_source    (u_ctl.job_source_q),
-    .picks_new_pmac(u_ctl.state_q == ST_IDLE && u_ctl.pick == JOB_PMAC),
-    .hold_seen     (u_ctl.hold_q),
-    .underrun      (mm.tx_ev.underrun)
+    .core_clk         (core_clk),
+    .core_rst_n       (core_rst_n),
+    .beat_valid       (beat_valid),
+    .beat             (beat),
+    .advance          (advance),
+    .fifo_write       (fifo_write),
+    .fifo_full        (fifo_full),
+    .tx_ready         (tx_ready),
+    .emac_valid       (emac_in.valid),
+    .emac_abort       (emac_in.abort),
+    .emac_first       (emac_in.first),
+    .emac_last        (emac_in.last),
+    .pmac_valid       (pmac_in.valid),
+    .pmac_abort       (pmac_in.abort),
+    .pmac_first       (pmac_in.first),
+    .pmac_last        (pmac_in.last),
+    .emac_held        (emac_held),
+    .pmac_held        (pmac_held),
+    .lane             (u_ctl.lane_q),
+    .job_source       (u_ctl.job_source_q),
+    .picks_new_pmac   (u_ctl.state_q == ST_IDLE && u_ctl.pick == JOB_PMAC),
+    .hold_seen        (u_ctl.hold_q),
+    .underrun         (mm.tx_ev.underrun),
+    .xgmii_tx_clk     (xgmii_tx_clk),
+    .xgmii_tx_rst_n   (xgmii_tx_rst_n),
+    .stamp_take       (take_q),
+    .stamp_write_ready(stamp_write_ready),
+    .stamp_full       (stamp_full),
+    .two_step_valid   (two_step.valid),
+    .two_step_ready   (two_step.ready),
+    .two_step_tag     (two_step.tag),
+    .two_step_stamp   (two_step.stamp)
 );
