@@ -20,7 +20,7 @@ COV_FLAGS := $(COV_VERILATE_FLAGS) $(COV_DIR)/kt_cov.vlt --coverage-line --cover
 # C++ harnesses own their context, so a bound final block writes their counts
 COV_HOOK := $(COV_DIR)/kt_cov_dump.sv $(CURDIR)/$(COV_DIR)/kt_cov_dump.cpp
 COV_TARGET ?= 90
-COV_SUITES := top rx_mm tx_mm fdb classifier bm time
+COV_SUITES := top rx_mm tx_mm fdb classifier bm time time_local
 
 # COVER MODULES
 COV_COVER_RX_MM := $(COV_DIR)/kt_cover_rx_mm.sv
@@ -151,6 +151,11 @@ $(eval $(call cov_cc_build,tx_mm,kt_tx_mm_tb_top,-f rtl/tx_mm/kt_tx_mm.f $(TX_MM
 	$(COV_COVER_TX_MM) dv/tb/tx_mm/kt_tx_mm_tb_top.sv $(abspath $(TX_MM_TB_CPP)),\
 	-std=c++17 -I$(abspath dv/model/common) -I$(abspath dv/model/mm),-LDFLAGS -lz))
 $(eval $(call cov_cc_suite,tx_mm,$(COV_BUILD)/tx_mm/Vkt_tx_mm_tb_top,$(TX_MM_KNOWN_FAIL)))
+
+# Local time of one XGMII domain against its core clock model
+$(eval $(call cov_cc_build,time_local,kt_time_local_tb_top,$(TIME_LOCAL_TB_SOURCES) \
+	$(abspath $(TIME_LOCAL_TB_CPP)),-std=c++17,))
+$(eval $(call cov_cc_suite,time_local,$(COV_BUILD)/time_local/Vkt_time_local_tb_top,$(TIME_LOCAL_KNOWN_FAIL)))
 
 # Forwarding database at the default size only
 $(eval $(call cov_cc_build,fdb,kt_fdb_tb_top,-GNUM_PORTS=6 -f rtl/fdb/kt_fdb.f $(FDB_TB_CHK) \
