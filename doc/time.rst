@@ -287,8 +287,9 @@ each dropped entry, and a drop in the cycle of ``CLEAR_OVERFLOW`` leaves ``OVERF
 Testbench
 ~~~~~~~~~
 
-The testbench in ``dv/tb/time`` (``make test-time``) drives ``kt_time`` at 6 ports on its
-register bus, its two-step interfaces and its lock inputs, with the checker bound. Its
+The testbench in ``dv/tb/time`` (``make test-time``) drives ``kt_time`` on its register
+bus, its two-step interfaces and its lock inputs, with the checker bound. Every test runs
+at 6 ports, and all but ``rollover`` also at 2 and 8 ports. Its
 model keeps the time as one count of 2^-32 ns modulo 2^48 seconds and follows the window's
 rules edge by edge: effects at ``W+4`` with ``W`` one edge before the sampled request,
 ``T(R+4)`` for reads, ``now`` equal to ``T(n-2)``, the step pulse, the marks and ``pps``.

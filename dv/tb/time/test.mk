@@ -7,6 +7,12 @@ TIME_TB_CHK := rtl/time/kt_time_chk.sv
 TIME_TB_SOURCES := dv/tb/time/kt_time_tb.sv
 TIME_TB_TESTS := clock rate step pps fifo round_robin lock reset rollover
 
+# The default size runs every test, the ends of the port range all but the long rollover.
+TIME_TB_PORTS := 6 2 8
+TIME_TB_TESTS_6 := $(TIME_TB_TESTS)
+TIME_TB_TESTS_2 := $(filter-out rollover,$(TIME_TB_TESTS))
+TIME_TB_TESTS_8 := $(TIME_TB_TESTS_2)
+
 # Tests that fail on the current design, named in the time note. They still run, and their
 # failure is reported without failing the target.
 TIME_TB_KNOWN_FAIL :=
@@ -15,32 +21,44 @@ TEST_TARGETS += test-time
 
 .PHONY: test-time
 
-$(TIME_TB_DIR)/Vkt_time_tb: rtl/time/kt_time.f $(wildcard rtl/time/kt_time*.sv) \
+# The 6-port binary keeps the folder of the default size, which coverage does not share.
+time_tb_dir = $(TIME_TB_DIR)$(if $(filter 6,$(1)),,_p$(1))
+
+define time_tb_build
+$(call time_tb_dir,$(1))/Vkt_time_tb: rtl/time/kt_time.f $(wildcard rtl/time/kt_time*.sv) \
 		rtl/common/kt_pkg.sv rtl/common/kt_reg_if.sv rtl/common/kt_time_if.sv \
 		rtl/common/kt_two_step_if.sv $(TIME_TB_SOURCES) dv/tb/time/kt_time_tb_tests.svh
-	mkdir -p $(TIME_TB_DIR)
-	$(VERILATE) $(VERILATE_FLAGS) --binary --top-module kt_time_tb -Mdir $(TIME_TB_DIR) \
-		+incdir+dv/tb/time $(TIME_TB_RTL) $(TIME_TB_CHK) $(TIME_TB_SOURCES)
+	mkdir -p $(call time_tb_dir,$(1))
+	$(VERILATE) $(VERILATE_FLAGS) --binary --top-module kt_time_tb -GNUM_PORTS=$(1) \
+		-Mdir $(call time_tb_dir,$(1)) +incdir+dv/tb/time $(TIME_TB_RTL) $(TIME_TB_CHK) \
+		$(TIME_TB_SOURCES)
+endef
+$(foreach ports,$(TIME_TB_PORTS),$(eval $(call time_tb_build,$(ports))))
 
 # Each test runs in its own process, so an assertion that stops one does not hide the rest.
-test-time: $(TIME_TB_DIR)/Vkt_time_tb
+test-time: $(foreach ports,$(TIME_TB_PORTS),$(call time_tb_dir,$(ports))/Vkt_time_tb)
 	@failed=0; \
-	for test in $(TIME_TB_TESTS); do \
-		log=$(TIME_TB_DIR)/$$test.log; \
-		if $(TIME_TB_DIR)/Vkt_time_tb +test=$$test +verilator+rand+reset+2 > $$log 2>&1 \
-				&& grep -q '^TEST PASSED' $$log; then \
-			echo "PASS: time_$$test"; \
-		else \
-			case " $(TIME_TB_KNOWN_FAIL) " in \
-			*" $$test "*) \
-				echo "RESULT KNOWN-FAIL time_$$test";; \
-			*) \
-				echo "FAIL: time_$$test"; \
-				failed=$$((failed + 1));; \
-			esac; \
-			grep -m 12 -E 'ERROR|Error|Assert|%|FAILED' $$log | sed 's/^/    /' || true; \
-		fi; \
-		[ -z "$${KT_FIRST_FAIL:-}" ] || [ $$failed -eq 0 ] || break; \
+	for ports in $(TIME_TB_PORTS); do \
+		dir=$(TIME_TB_DIR); [ $$ports = 6 ] || dir=$(TIME_TB_DIR)_p$$ports; \
+		case $$ports in 6) tests="$(TIME_TB_TESTS_6)";; 2) tests="$(TIME_TB_TESTS_2)";; \
+			*) tests="$(TIME_TB_TESTS_8)";; esac; \
+		for test in $$tests; do \
+			log=$$dir/$$test.log; name=time_$$test; [ $$ports = 6 ] || name=time_p$${ports}_$$test; \
+			if $$dir/Vkt_time_tb +test=$$test +verilator+rand+reset+2 > $$log 2>&1 \
+					&& grep -q '^TEST PASSED' $$log; then \
+				echo "PASS: $$name"; \
+			else \
+				case " $(TIME_TB_KNOWN_FAIL) " in \
+				*" $$test "*) \
+					echo "RESULT KNOWN-FAIL $$name";; \
+				*) \
+					echo "FAIL: $$name"; \
+					failed=$$((failed + 1));; \
+				esac; \
+				grep -m 12 -E 'ERROR|Error|Assert|%|FAILED' $$log | sed 's/^/    /' || true; \
+			fi; \
+			[ -z "$${KT_FIRST_FAIL:-}" ] || [ $$failed -eq 0 ] || break 2; \
+		done; \
 	done; \
 	test $$failed -eq 0
 
