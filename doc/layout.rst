@@ -236,9 +236,9 @@ The fixes belong in the RTL, and no clock or budget was relaxed for them.
      - met
      - proved
    * - ``kt_bm_enqueue``
-     - 1de8a57
+     - 567b6c8
      - met
-     - not decided, stopped after 900 s
+     - proved
    * - ``kt_bm_egress``
      - 5c9b961
      - misses: after two attempts 3,167 router DRC violations (first), setup and hold met after global routing (first)
@@ -676,35 +676,35 @@ release has no layout of the whole switch.
    * - Run time of placement and routing (min)
      - 2
 
-.. list-table:: Buffer manager enqueue engine (``make pnr-kt_bm_enqueue``, commit 1de8a57)
+.. list-table:: Buffer manager enqueue engine (``make pnr-kt_bm_enqueue``, commit 567b6c8)
    :header-rows: 1
 
    * - Figure
      - Value
    * - Cells
-     - 26,830
+     - 27,058
    * - Macros
      - 0
    * - Area (um2)
-     - 3,566
+     - 3,576
    * - Utilization (%)
-     - 46.3
+     - 46.4
    * - Worst setup slack, ``core_clk``, slow corner (ps)
-     - 770
+     - 803
    * - Worst hold slack, ``core_clk``, slow corner (ps)
-     - 60
+     - 53
    * - Worst setup slack, ``core_clk``, fast corner (ps)
-     - 1,091
+     - 1,111
    * - Worst hold slack, ``core_clk``, fast corner (ps)
-     - 22
+     - 19
    * - Router DRC violations
      - 0
    * - Unrouted nets
      - 0
    * - Equivalence of the routed netlist
-     - not decided, stopped at the deadline
+     - proved (exit 0)
    * - Run time of placement and routing (min)
-     - 6
+     - 2
 
 .. list-table:: Buffer manager registers, 4 ports (``make pnr-kt_bm_regs``, commit 0a3b0f0)
    :header-rows: 1
