@@ -192,7 +192,7 @@ The fixes belong in the RTL, and no clock or budget was relaxed for them.
      - met
      - proved
    * - ``kt_classifier``
-     - a4f2dce
+     - e669f7e
      - met
      - proved
    * - ``kt_egress_sched``
@@ -406,7 +406,7 @@ release has no layout of the whole switch.
    * - Run time of placement and routing (min)
      - 2
 
-.. list-table:: Classifier (``make pnr-kt_classifier``, commit a4f2dce)
+.. list-table:: Classifier (``make pnr-kt_classifier``, commit e669f7e)
    :header-rows: 1
 
    * - Figure
@@ -432,7 +432,7 @@ release has no layout of the whole switch.
    * - Unrouted nets
      - 0
    * - Equivalence of the routed netlist
-     - proved (exit 0), 76 s
+     - proved (exit 0)
    * - Run time of placement and routing (min)
      - 2
 
