@@ -1,4 +1,4 @@
-# Gate-level checks of the smallest build, gatesyn's netlist in Poppy (outside CI).
+# Gate-level checks of the small builds, gatesyn's netlists in Poppy (outside CI).
 
 GLS_PORTS := 2
 GLS_CELLS := 4096
