@@ -161,8 +161,9 @@ Learning
 --------
 
 Learn requests wait in a queue of 8. A request that arrives while 8 are waiting is dropped
-and counted in ``LEARN_DROPS``, even if one leaves the queue in the same cycle. For each
-request the engine finds the key and acts as follows.
+and counted in ``LEARN_DROPS``, even if one leaves the queue in the same cycle. A request
+that the engine has taken no longer waits, although its pop reaches the queue a cycle
+later. For each request the engine finds the key and acts as follows.
 
 .. list-table::
    :header-rows: 1
@@ -223,6 +224,16 @@ write, reads the candidate slots of all four ways, passes the same compare stage
 lookup, and is decided three cycles after its read. Its CAM write takes effect at the end
 of the decision cycle and its age-bit writes in the cycle after.
 
+The engine, the pipeline, the host sequencer, the learn queue and the register block are
+laid out apart (``doc/layout.rst``), so no path runs through one of them from an input to
+an output. The engine therefore keeps its own copy of pipeline stage 4 for its operations
+and compares the CAM, which it holds, itself. It follows the writers in flight and the
+table reads from the operations it started, and the decision reaches the host sequencer
+a cycle after it is made. The engine's pops of the learn queue and of the host sequencer
+are registered. A request is taken in the cycle before its pop arrives, so in the cycle
+of a pop the engine may take the request behind it: the next row of a flush, or the
+second request in the learn queue.
+
 An entry write needs the single port of the way RAMs, which lookups and engine reads
 keep busy. It waits in a queue of 8 until a cycle in which nothing entered the pipeline
 the cycle before, and then writes every way it names at once. While any entry write
@@ -250,10 +261,11 @@ Host commands
 The host stages a whole entry in ``ENTRY_MAC_LO``, ``ENTRY_MAC_HI``, ``ENTRY_VID`` and
 ``ENTRY_DEST`` and writes ``COMMAND``. The staged values are copied when the command is
 accepted, so they may be changed while it runs. A command written while ``STATUS.BUSY`` is
-set is ignored. ``STATUS.DONE`` clears when a command is accepted and sets when it has
-finished and its writes have reached the table, so a lookup requested after that sees
-the new contents. ``BUSY`` clears in the same cycle as ``DONE`` sets. The result fields
-are valid while ``DONE`` is set and read as zero while a command runs.
+set is ignored. The command reaches the sequencer a cycle after the write, and from that
+cycle on ``STATUS`` reads as busy. ``STATUS.DONE`` clears when a command is accepted and
+sets when it has finished and its writes have reached the table, so a lookup requested
+after that sees the new contents. ``BUSY`` clears in the same cycle as ``DONE`` sets. The
+result fields are valid while ``DONE`` is set and read as zero while a command runs.
 
 .. list-table::
    :header-rows: 1
@@ -361,4 +373,6 @@ entry-write queue limits, that an entry write never meets a table read after the
 that no two writing operations in flight read the same slot, that no key is found in two
 places, that learning and aging never write a static entry, that the CAM use count
 matches the valid CAM entries, and that ``STATUS`` never shows ``BUSY`` with ``DONE`` or
-a result before ``DONE``.
+a result before ``DONE``. It also asserts that the engine's own record of the writers in
+flight and of the table reads matches the pipeline, and that the learn queue and the host
+sequencer are popped only while they offer a request.

@@ -140,10 +140,15 @@ Layouts of the release
      - ``kt_host``
      - 6 ports, 16,384 cells
      - 1 instance
-   * - ``kt_fdb_engine``, ``kt_fdb_learn_queue``, ``kt_fdb_host``, ``kt_fdb_regs``
+   * - ``kt_fdb_engine``, ``kt_fdb_learn_queue``, ``kt_fdb_host``, ``kt_fdb_regs``,
+       ``kt_fdb_stages``
      - blocks of ``kt_fdb``
      - 6 ports
      - 1 instance each
+   * - ``kt_fdb_way``
+     - block of ``kt_fdb``
+     - one way of 4,096 rows
+     - 4 instances
    * - ``kt_bm_writer``
      - block of ``kt_bm``
      - 4,096 cells
@@ -158,12 +163,16 @@ Layouts of the release
      - 4 ports, 4,096 cells
      - 1 instance
 
-The database has no size parameter. Its lookup pipeline (``kt_fdb_pipe``) holds the four
-age arrays of 4,096 flops each and has 78,256 cells after synthesis, so it is not laid
-out. The buffer manager has 303,863 cells even at 4,096 cells of buffer, and its blocks
-are laid out at that size. Its register block is laid out at 4 ports, because its
-counters at 6 ports take 47,378 cells. The blocks of the buffer manager at 16,384 cells
-and the top level that joins the units are not laid out.
+The database has no size parameter. Its lookup pipeline (``kt_fdb_pipe``) has 78,256
+cells after synthesis, so it is built from parts that are laid out on their own, and
+``kt_fdb_pipe`` only joins them. A way (``kt_fdb_way``) holds its entry RAM of four
+macros, its 4,096 age bits in flops, the key compare and its stage 3 registers, and
+stands for all four ways. The stages around the ways (``kt_fdb_stages``) hold the
+operation registers, the CAM compare and the lookup result. The buffer manager has
+303,863 cells even at 4,096 cells of buffer, and its blocks are laid out at that size.
+Its register block is laid out at 4 ports, because its counters at 6 ports take 47,378
+cells. The blocks of the buffer manager at 16,384 cells and the top level that joins the
+units are not laid out.
 
 Results
 -------
@@ -204,20 +213,28 @@ The fixes belong in the RTL, and no clock or budget was relaxed for them.
      - met
      - proved
    * - ``kt_fdb_engine``
-     - 9338088
-     - misses
+     - b425edb
+     - met
      - proved
    * - ``kt_fdb_learn_queue``
-     - 64c8f66
+     - 4e767e9
      - met
      - proved
    * - ``kt_fdb_host``
-     - 6402943
-     - misses
+     - b425edb
+     - met
      - proved
    * - ``kt_fdb_regs``
-     - 47ed890
-     - misses
+     - da427ac
+     - met
+     - proved
+   * - ``kt_fdb_way``
+     - 219294b
+     - met
+     - proved
+   * - ``kt_fdb_stages``
+     - e582b31
+     - met
      - proved
    * - ``kt_bm_writer``
      - f63d7bd
@@ -273,28 +290,22 @@ paths are:
      - ``rd_data[177]``
      - -159 / not timed
      - Register ``rd_data`` in the block, one more cycle of read latency for the reader.
-   * - ``kt_fdb_engine``
-     - ``view_op[132]``, ``view_cam_match[12]``
-     - ``decided_entry[13]``, ``cam_write[75]``
-     - -620 / -326
-     - Register the decision outputs, or the pipeline's view at the engine's inputs.
-   * - ``kt_fdb_host``
-     - ``cmd_code[1]``
-     - ``finished``
-     - -202 / -115
-     - Register ``finished``.
-   * - ``kt_fdb_regs``
-     - ``regs_addr[12]``
-     - ``cmd_start``
-     - -185 / -108
-     - Register ``cmd_start``.
 
 The egress block of the buffer manager meets setup and hold after global routing, but
 the router left 3,167 DRC violations among its 8,283 pins and 50 macros at 40 %
 utilization, and did not converge at 25 % either. A floorplan that places the macros by
-hand and keeps the pins off the power straps is the next step. The database's lookup
-pipeline, the buffer manager at 16,384 cells and the top level are not laid out, so the
-release has no layout of the whole switch.
+hand and keeps the pins off the power straps is the next step. The buffer manager at
+16,384 cells and the top level are not laid out, so the release has no layout of the
+whole switch.
+
+The database's engine, host sequencer and register block first missed on paths from an
+input to an output (-620, -202 and -185 ps at the slow corner). Registers in the RTL
+removed every such path from the database's blocks (``doc/fdb.rst``). The engine now
+keeps its own copy of pipeline stage 4 and holds the CAM, and it registers its decision
+for the host sequencer and its pops of the learn queue and of the host sequencer. The
+host sequencer registers ``finished``, and the register block registers the command and
+the counter increments in front of its 48-bit adders. The database's layouts were run
+with ``BUILD=build/fdb``.
 
 .. list-table:: Receive MAC Merge, one port (``make pnr-kt_rx_mm``, commit 94ddc99)
    :header-rows: 1
@@ -496,27 +507,27 @@ release has no layout of the whole switch.
    * - Run time of placement and routing (min)
      - 5
 
-.. list-table:: Database engine (``make pnr-kt_fdb_engine``, commit 9338088)
+.. list-table:: Database engine (``make pnr-kt_fdb_engine``, commit b425edb)
    :header-rows: 1
 
    * - Figure
      - Value
    * - Cells
-     - 13,654
+     - 27,652
    * - Macros
      - 0
    * - Area (um2)
-     - 1,624
+     - 3,463
    * - Utilization (%)
-     - 40.6
+     - 36.2
    * - Worst setup slack, ``core_clk``, slow corner (ps)
-     - -620
+     - 603
    * - Worst hold slack, ``core_clk``, slow corner (ps)
-     - 24
+     - 49
    * - Worst setup slack, ``core_clk``, fast corner (ps)
-     - -326
+     - 973
    * - Worst hold slack, ``core_clk``, fast corner (ps)
-     - 13
+     - 16
    * - Router DRC violations
      - 0
    * - Unrouted nets
@@ -524,29 +535,119 @@ release has no layout of the whole switch.
    * - Equivalence of the routed netlist
      - proved (exit 0)
    * - Run time of placement and routing (min)
+     - 6
+
+.. list-table:: Database learn queue (``make pnr-kt_fdb_learn_queue``, commit 4e767e9)
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells
+     - 2,516
+   * - Macros
+     - 0
+   * - Area (um2)
+     - 346
+   * - Utilization (%)
+     - 44.4
+   * - Worst setup slack, ``core_clk``, slow corner (ps)
+     - 683
+   * - Worst hold slack, ``core_clk``, slow corner (ps)
+     - 22
+   * - Worst setup slack, ``core_clk``, fast corner (ps)
+     - 1,026
+   * - Worst hold slack, ``core_clk``, fast corner (ps)
+     - 16
+   * - Router DRC violations
+     - 0
+   * - Unrouted nets
+     - 0
+   * - Equivalence of the routed netlist
+     - proved (exit 0)
+   * - Run time of placement and routing (min)
+     - 1
+
+.. list-table:: Database host commands (``make pnr-kt_fdb_host``, commit b425edb)
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells
+     - 1,547
+   * - Macros
+     - 0
+   * - Area (um2)
+     - 172
+   * - Utilization (%)
+     - 58.5
+   * - Worst setup slack, ``core_clk``, slow corner (ps)
+     - 817
+   * - Worst hold slack, ``core_clk``, slow corner (ps)
+     - 18
+   * - Worst setup slack, ``core_clk``, fast corner (ps)
+     - 1,104
+   * - Worst hold slack, ``core_clk``, fast corner (ps)
+     - 17
+   * - Router DRC violations
+     - 0
+   * - Unrouted nets
+     - 0
+   * - Equivalence of the routed netlist
+     - proved (exit 0)
+   * - Run time of placement and routing (min)
+     - 3
+
+.. list-table:: Database registers (``make pnr-kt_fdb_regs``, commit da427ac)
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells
+     - 2,514
+   * - Macros
+     - 0
+   * - Area (um2)
+     - 301
+   * - Utilization (%)
+     - 46.4
+   * - Worst setup slack, ``core_clk``, slow corner (ps)
+     - 790
+   * - Worst hold slack, ``core_clk``, slow corner (ps)
+     - 17
+   * - Worst setup slack, ``core_clk``, fast corner (ps)
+     - 1,093
+   * - Worst hold slack, ``core_clk``, fast corner (ps)
+     - 15
+   * - Router DRC violations
+     - 0
+   * - Unrouted nets
+     - 0
+   * - Equivalence of the routed netlist
+     - proved (exit 0)
+   * - Run time of placement and routing (min)
+     - 1
+
+.. list-table:: Database way, one of four (``make pnr-kt_fdb_way``, commit 219294b)
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells
+     - 24,247
+   * - Macros
      - 4
-
-.. list-table:: Database learn queue (``make pnr-kt_fdb_learn_queue``, commit 64c8f66)
-   :header-rows: 1
-
-   * - Figure
-     - Value
-   * - Cells
-     - 2,197
-   * - Macros
-     - 0
    * - Area (um2)
-     - 305
+     - 16,814
    * - Utilization (%)
-     - 44.2
+     - 41.9
    * - Worst setup slack, ``core_clk``, slow corner (ps)
-     - 780
+     - 427
    * - Worst hold slack, ``core_clk``, slow corner (ps)
-     - 24
+     - 71
    * - Worst setup slack, ``core_clk``, fast corner (ps)
-     - 1,062
+     - 923
    * - Worst hold slack, ``core_clk``, fast corner (ps)
-     - 18
+     - 33
    * - Router DRC violations
      - 0
    * - Unrouted nets
@@ -554,59 +655,29 @@ release has no layout of the whole switch.
    * - Equivalence of the routed netlist
      - proved (exit 0)
    * - Run time of placement and routing (min)
-     - 3
+     - 5
 
-.. list-table:: Database host commands (``make pnr-kt_fdb_host``, commit 6402943)
+.. list-table:: Database pipeline stages (``make pnr-kt_fdb_stages``, commit e582b31)
    :header-rows: 1
 
    * - Figure
      - Value
    * - Cells
-     - 1,588
+     - 8,142
    * - Macros
      - 0
    * - Area (um2)
-     - 175
+     - 902
    * - Utilization (%)
-     - 58.4
+     - 14.2
    * - Worst setup slack, ``core_clk``, slow corner (ps)
-     - -202
+     - 958
    * - Worst hold slack, ``core_clk``, slow corner (ps)
-     - 19
+     - 30
    * - Worst setup slack, ``core_clk``, fast corner (ps)
-     - -115
+     - 1,155
    * - Worst hold slack, ``core_clk``, fast corner (ps)
-     - 18
-   * - Router DRC violations
-     - 0
-   * - Unrouted nets
-     - 0
-   * - Equivalence of the routed netlist
-     - proved (exit 0)
-   * - Run time of placement and routing (min)
-     - 3
-
-.. list-table:: Database registers (``make pnr-kt_fdb_regs``, commit 47ed890)
-   :header-rows: 1
-
-   * - Figure
-     - Value
-   * - Cells
-     - 2,518
-   * - Macros
-     - 0
-   * - Area (um2)
-     - 299
-   * - Utilization (%)
-     - 46.1
-   * - Worst setup slack, ``core_clk``, slow corner (ps)
-     - -185
-   * - Worst hold slack, ``core_clk``, slow corner (ps)
-     - 21
-   * - Worst setup slack, ``core_clk``, fast corner (ps)
-     - -108
-   * - Worst hold slack, ``core_clk``, fast corner (ps)
-     - 18
+     - 17
    * - Router DRC violations
      - 0
    * - Unrouted nets
