@@ -3,6 +3,8 @@
 set channel 12.96
 set left_margin 19.872
 set row_gap 1.08
+set track_pitch 0.048
+set pin_offset 0.024
 set column_height 245.0
 
 # Cells keep off each macro by so many um: pin side, back, below, above.
@@ -49,7 +51,10 @@ foreach name $names {
     incr columns
   }
 
-  place_macro -macro_name $name -location [list $x $y] -orientation R0
+  # The pin edge goes where the router's M5 tracks meet the pins from just outside the
+  # macro. Elsewhere it reached some pins from inside, against the macro's M4 supply rails.
+  set pin_x [expr {ceil(($x - $pin_offset) / $track_pitch) * $track_pitch + $pin_offset}]
+  place_macro -macro_name $name -location [list $pin_x $y] -orientation R0
 
   set box [$inst getBBox]
   lassign [lmap side $halo { ord::microns_to_dbu $side }] pin_side back below above
