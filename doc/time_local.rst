@@ -66,7 +66,8 @@ Once the shift register is full, each mark gives one estimate ``s`` (the sum see
 Then:
 
 - ``3/4 x s >> PHASE_SHIFT`` is added once to the next increment (phase correction);
-- ``3/4 x s >> RATE_SHIFT`` is added to the loop's own increment (rate correction);
+- ``3/4 x s >> RATE_SHIFT``, with ``s`` limited to +-8 ns (0.4 ns a mark), is added to
+  the loop's own increment (rate correction), from stage 1 on;
 - the distance between this mark and the previous one, less its nominal 269.444 ns, is
   scaled by 2^-6 + 2^-7 + 2^-12 (about 6.4 / 269.4) and kept as a feed of the core rate,
   so that a change of the core increment reaches the local increment within two marks.
@@ -86,7 +87,7 @@ cycle. After a reload the gains step down through four stages:
    * - 0
      - 16
      - 5
-     - 14
+     - none
    * - 1
      - 16
      - 6
@@ -99,6 +100,10 @@ cycle. After a reload the gains step down through four stages:
      - from then on
      - 8
      - 19
+
+Stage 0 corrects only the phase, because the phase error that a reload leaves (up to
+3.2 ns) would otherwise wind the rate up far past the clock offset, and the limit on the
+sum keeps a later phase error from doing the same.
 
 The sum over 20 marks cancels the catch phase exactly only when 20 marks move it by a
 whole number of cycles. Within 100 ppm of nominal 20 marks move it by 1.93 to 2.10 cycles,
@@ -165,47 +170,46 @@ causes. The lock time is taken from the start, the domain reset, the step or the
      - 25.1 us
    * - fast_100ppm
      - XGMII +100 ppm
-     - 0.285 ns
-     - 32.4 us
+     - 0.286 ns
+     - 25.1 us
    * - slow_100ppm
      - XGMII -100 ppm
      - 0.147 ns
      - 25.1 us
    * - rate_up
      - XGMII -100 ppm, core increment +100 ppm at 150 us
-     - 0.292 ns
+     - 0.229 ns
      - 25.1 us
    * - rate_down
      - XGMII +100 ppm, core increment -100 ppm at 150 us
-     - 0.214 ns
+     - 0.216 ns
      - 25.1 us
    * - step_second
      - XGMII +50 ppm, step of +1 s 250 ns at 150 us
-     - 0.240 ns
+     - 0.151 ns
      - 25.1 us
    * - step_back
      - XGMII -50 ppm, step of -1,000.5 ns at 150 us
-     - 0.314 ns
-     - 28.9 us
+     - 0.276 ns
+     - 29.2 us
    * - domain_reset
      - XGMII +100 ppm, reset of the domain at 150 us
-     - 0.293 ns
+     - 0.343 ns
      - 31.6 us
    * - core_reset
      - XGMII -100 ppm, core reset at 150 us
-     - 0.170 ns
+     - 0.152 ns
      - 28.0 us
 
 Every test meets the targets of ``doc/time.rst`` (0.4 ns and 40 us). The stamps built on
-this time match the testbenches' own clock models to within 0.26 ns (``make test-rx_mm``,
+this time match the testbenches' own clock models to within 0.23 ns (``make test-rx_mm``,
 ``make test-tx_mm``, which accept 0.8 ns).
 
 ``make test-time_local-sweep`` (outside CI) runs 200 us at XGMII offsets of -100, -75,
 -50, -25, -16.6, 0, 25, 50, 75 and 100 ppm, each with five phases of the first XGMII
-edge. 48 of the 50 runs meet both targets. At -25 ppm with the first edge at 2.1 ns the
-error reaches 0.436 ns shortly after lock, and at +100 ppm with the first edge at 4.7 ns
-lock takes 45.8 us. The loop's gains were chosen on a scratch model of the loop and on
-these runs, so the margins are thin and depend on the phase at which the loop starts.
+edge. All 50 runs meet both targets, with a worst error of 0.389 ns and a longest lock of
+34.3 us. The gains were chosen on a scratch model of the loop and on these runs. The
+margin on the error is small, and it depends on the phase at which the loop starts.
 
 Limits
 ------
@@ -216,7 +220,7 @@ Limits
 - When the XGMII clock is about 16.6 ppm slow against the core clock, the catch phase
   moves by exactly a tenth of a cycle per mark and repeats every ten marks, so the average
   resolves the phase only to 0.64 ns and the error can stay up to 0.32 ns off. The sweep
-  includes this ratio and met the targets at its five phases.
+  includes this ratio and meets the targets at its five phases.
 - The clock offsets above are those of the XGMII clock against a core clock at exactly
   360 MHz. An offset of the core clock moves the catch phase in the same way.
 - A real first flop can go metastable and catch a toggle one edge late. That widens ``U``

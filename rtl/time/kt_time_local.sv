@@ -20,17 +20,17 @@ module kt_time_local
   localparam int unsigned DISTANCE_W = 12 + FRAC_W;  // mark distance, modulo 4,096 ns
   localparam int unsigned WIDE_W = OFFSET_W + 2;  // signed difference within a second
 
-  // Phase and increment gains of the four stages after a reload, and the marks of each
   // Phase and increment gains of the four stages after a reload, each three quarters of
   // 2^-n on the boxcar sum, and the marks of each stage
   localparam logic [STAGES-1:0][4:0] PHASE_SHIFT = {5'd8, 5'd7, 5'd6, 5'd5};
-  localparam logic [STAGES-1:0][4:0] RATE_SHIFT = {5'd19, 5'd17, 5'd15, 5'd14};
+  localparam logic [STAGES-1:0][4:0] RATE_SHIFT = {5'd19, 5'd17, 5'd15, 5'd0};  // none in 0
   localparam logic [STAGES-1:0][STAGE_COUNT_W-1:0] STAGE_MARKS = {6'd0, 6'd24, 6'd16, 6'd16};
 
   localparam error_t CAPTURE_LIMIT = error_t'(64'd8 << FRAC_W);  // 8 ns
   // 0.25 ns on the mean of the boxcar, 5 ns on its sum in 2^-12 ns
   localparam logic signed [23:0] LOCK_WINDOW_SUM = 24'sd20480;
   localparam logic [GOOD_W-1:0] LOCK_MARKS = 5'd16;
+  localparam logic signed [23:0] RATE_SUM_LIMIT = 24'sd32767;  // 8 ns in 2^-12 ns
   localparam error_t RATE_LIMIT = error_t'(64'd1 << (FRAC_W - 3));  // 0.125 ns a mark
 
   // MARK DETECTION
@@ -232,22 +232,35 @@ module kt_time_local
 
   // LOOP
   // Each gain is three quarters of a power of two, x >> n less x >> (n + 2).
-  logic        [      STAGE_W-1:0] stage_q;
-  logic        [STAGE_COUNT_W-1:0] stage_count_q;
-  logic        [       STEP_W-1:0] rate_q;  // increment learnt by the loop
-  logic        [       STEP_W-1:0] feed_q;  // increment from the core rate
-  logic        [       GOOD_W-1:0] good_q;
-  logic                            locked_q;
-  logic                            last_stage;
-  box_t                            phase_box;
-  logic signed [       STEP_W-1:0] seen_wide;
-  logic        [       STEP_W-1:0] phase_step;
-  logic        [       STEP_W-1:0] rate_step;
-  logic                            in_window;
+  logic        [         STAGE_W-1:0] stage_q;
+  logic        [   STAGE_COUNT_W-1:0] stage_count_q;
+  logic        [          STEP_W-1:0] rate_q;  // increment learnt by the loop
+  logic        [          STEP_W-1:0] feed_q;  // increment from the core rate
+  logic        [          GOOD_W-1:0] good_q;
+  logic                               locked_q;
+  logic                               last_stage;
+  box_t                               phase_box;
+  logic signed [STEP_W-BOX_SHIFT-1:0] rate_sum;
+  logic signed [          STEP_W-1:0] seen_wide;  // the limited sum in 2^-32 ns
+  logic        [          STEP_W-1:0] phase_step;
+  logic        [          STEP_W-1:0] rate_step;
+  logic                               in_window;
 
   assign last_stage = stage_q == STAGE_W'(STAGES - 1);
   assign phase_box = (seen_sum >>> PHASE_SHIFT[stage_q]) - (seen_sum >>> (PHASE_SHIFT[stage_q] + 2));
-  assign seen_wide = STEP_W'(seen_sum) <<< BOX_SHIFT;
+  // The rate takes the sum limited to 8 ns (0.4 ns a mark), so the phase error left by a
+  // reload does not wind the rate up.
+  always_comb begin
+    if (seen_sum > RATE_SUM_LIMIT) begin
+      rate_sum = RATE_SUM_LIMIT[STEP_W-BOX_SHIFT-1:0];
+    end else if (seen_sum < -RATE_SUM_LIMIT) begin
+      rate_sum = -RATE_SUM_LIMIT[STEP_W-BOX_SHIFT-1:0];
+    end else begin
+      rate_sum = seen_sum[STEP_W-BOX_SHIFT-1:0];
+    end
+  end
+
+  assign seen_wide = {rate_sum, {BOX_SHIFT{1'b0}}};
   assign phase_step = STEP_W'(phase_box) <<< BOX_SHIFT;
   assign rate_step = STEP_W'((seen_wide >>> RATE_SHIFT[stage_q]) -
                              (seen_wide >>> (RATE_SHIFT[stage_q] + 2)));
@@ -292,10 +305,12 @@ module kt_time_local
     end
   end
 
+  // Stage 0 corrects only the phase: the rate learns from stage 1 on, when the phase error
+  // left by the reload is gone.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rate_q <= LOCAL_INC_NOMINAL[STEP_W-1:0];
-    end else if (estimate_q) begin
+    end else if (estimate_q && (stage_q != '0)) begin
       rate_q <= rate_q + rate_step;
     end
   end
