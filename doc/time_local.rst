@@ -102,13 +102,14 @@ cycle. After a reload the gains step down through four stages:
      - 19
 
 Stage 0 corrects only the phase, because the phase error that a reload leaves (up to
-3.2 ns) would otherwise wind the rate up far past the clock offset, and the limit on the
-sum keeps a later phase error from doing the same.
+3.2 ns) is no rate error. In the testbench, a rate that learnt in stage 0, or from a sum
+without the limit, wound up past the clock offset, and the loop then locked later than
+40 us in several runs.
 
 The sum over 20 marks cancels the catch phase exactly only when 20 marks move it by a
 whole number of cycles. Within 100 ppm of nominal 20 marks move it by 1.93 to 2.10 cycles,
-which leaves a slow ripple of the estimate of up to about 0.2 ns, and the low gains of the
-last stage keep most of it out of the time.
+which leaves a slow ripple in the estimate, and the low gains of the last stage keep most
+of it out of the time.
 
 Lock and capture
 ~~~~~~~~~~~~~~~~
