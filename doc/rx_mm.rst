@@ -14,7 +14,7 @@ fragments of a pMAC frame leaves the reassembly untouched.
    xgmii_rx_clk                     |  core_clk
                                     |
    rxd/rxc -> input reg -> align -> FIFO -> reader -> decode -> CRC loop -> check -> output -+-> express_out
-              fault sequences   \   (16 x 72)  s1        s2         s3          s4        s5  +-> pmac_out
+              fault sequences   \   (16 x 136) s1        s2         s3          s4        s5  +-> pmac_out
               heartbeat          \------ kt_sync ----> local/remote fault, clock monitor      +-> mm.rx_ev
 
 Ports
@@ -652,7 +652,8 @@ empty word, that the express stream never carries ``RX_ASSEMBLY`` and the pMAC s
 the frame end events match the ``eof`` words, that local and remote fault are never high
 together, that no delimiter is decoded while a pMAC end is still in the check stages,
 that the pMAC flush never meets another pMAC word, the one-step check of the synchronized
-write pointer, and that the FIFO never overflows.
+write pointer, that the FIFO never overflows, and that every ``sof`` word carries a stamp
+with ``VALID``. ``kt_time_local_chk`` is bound to the local time.
 
 Files
 -----

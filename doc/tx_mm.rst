@@ -240,8 +240,8 @@ deficit is kept in the core and is cleared while ``tx_ready`` is low.
 Transmit FIFO and front end
 ---------------------------
 
-The packer writes a word of 64 data and 8 control bits into an 8-word ``kt_async_fifo``
-only while the FIFO has room, and the whole pipeline waits while it is full. Words from /S/
+The packer writes a word of 64 data and 8 control bits, and the stamp mark (below), into
+an 8-word ``kt_async_fifo`` only while the FIFO has room, and the whole pipeline waits while it is full. Words from /S/
 to the last gap word of an mPacket are written, and nothing is written between mPackets.
 The last four idle octets of a gap before a lane 4 start are written with the next
 mPacket's first word.
@@ -391,7 +391,9 @@ Assertions
 header, that no eMAC mPacket is cut, that every header starts in lane 0 or 4, that no new
 pMAC frame is picked while ``hold`` is seen, that no cell arrives without credit, that the
 cell after an abort or a ``last`` cell is a ``first`` cell, that the FIFO is written only
-with room, and that no underrun occurs. ``kt_async_fifo_chk`` covers the FIFO.
+with room, that no underrun occurs, that no stamp meets a full stamp FIFO, and that a
+``two_step`` entry holds until it is taken. ``kt_async_fifo_chk`` covers both FIFOs and
+``kt_time_local_chk`` the local time.
 
 Status
 ------

@@ -32,7 +32,9 @@ module kt_rx_mm_chk
     input logic                     decode_start,
     input logic                     pmac_end_busy,
     input logic                     pmac_flush,
-    input logic                     pmac_outcome
+    input logic                     pmac_outcome,
+    input logic                     express_stamp_valid,
+    input logic                     pmac_stamp_valid
 );
 
   // FRAME STREAMS
@@ -158,6 +160,15 @@ module kt_rx_mm_chk
       !(front_wanted && front_full))
   else $error("receive FIFO overflow");
 
+  // Every frame carries the stamp of its start word.
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      express_valid && express_sof |-> express_stamp_valid)
+  else $error("express frame without a stamp");
+
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      pmac_valid && pmac_sof |-> pmac_stamp_valid)
+  else $error("pMAC frame without a stamp");
+
   cover property (@(posedge core_clk) event_assembly_ok);
   cover property (@(posedge core_clk) pmac_flush);
 
@@ -194,5 +205,7 @@ bind kt_rx_mm kt_rx_mm_chk #(
     .decode_start(decode.is_start),
     .pmac_end_busy(check.pmac_end_busy),
     .pmac_flush(output_stage.pmac_flush_q),
-    .pmac_outcome(output_stage.pmac_route)
+    .pmac_outcome(output_stage.pmac_route),
+    .express_stamp_valid(express_out.meta[63]),
+    .pmac_stamp_valid(pmac_out.meta[63])
 );
