@@ -14,7 +14,10 @@ lines with ``shuf`` from a fixed seed and takes each line's fault from a fixed l
 operators (comparison, logic, arithmetic, constant and negation swaps), never touching the
 arrow of a non-blocking assignment. Each unit's share is half in control logic and half
 in the datapath, 15 rows of each in all. A row leaves the table only if it does not build
-or its line is gone, and later draws only add rows.
+or its line is gone, and later draws only add rows. The time unit came after the first
+draw, and a second draw (the last line of ``draw.sh``) added its four rows. Before that
+draw the script learned to skip the arrow of a non-blocking assignment behind an ``if``
+or ``else`` on the same line, which it had taken for a comparison.
 
 A unit's rows run in CI (``MUTANT_UNITS`` in the Makefile) from the landing in which its
 own tests first pass. The MAC Merge units, the database, the buffer manager, the scheduler
@@ -55,6 +58,9 @@ may be waived, each with its reason in the ``waiver`` column.
    * - ``kt_host``
      - 28 to 30
      - ``test-top``
+   * - ``kt_time``
+     - 31 to 34
+     - ``test-time``
 
 Outcomes
 --------

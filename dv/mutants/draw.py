@@ -52,7 +52,7 @@ def candidates(files):
     return rows
 
 
-NONBLOCKING = re.compile(r"^(\s*[\w.\[\]:+\-*' ]+?\s*<=)(.*)$")
+NONBLOCKING = re.compile(r"^(\s*(?:(?:if\s*\(.*\)|else)\s+)?[\w.\[\]:+\-*' ]+?\s*<=)(.*)$")
 
 
 def mutate(code):

@@ -15,3 +15,6 @@ draw fdb 4 test-fdb "rtl/fdb/*.sv"
 draw bm 8 test-bm "rtl/bm/*.sv"
 draw sched 2 test-bm "rtl/sched/*.sv"
 draw host 3 test-top "rtl/host/*.sv" 1
+
+# Later draws add rows for units that came after the first draw
+draw time 4 test-time "rtl/time/kt_time.sv rtl/time/kt_time_clock.sv rtl/time/kt_time_regs.sv rtl/time/kt_time_two_step.sv"
