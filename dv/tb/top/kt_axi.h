@@ -26,7 +26,20 @@ class AxilMaster {
     unsigned response = 0;
     uint64_t issue_cycle = 0;
     uint64_t done_cycle = 0;
+    // core edge at which the address (and data) handshake completed
+    bool address_taken = false;
+    bool data_taken = false;
+    uint64_t handshake_cycle = 0;
+    // expected read data, filled in by the done hook where a model knows it
+    bool expected_known = false;
+    uint32_t expected = 0;
+    uint32_t expected_mask = 0xFFFFFFFFu;
   };
+
+  // Called at the handshake edge, and as the response is taken
+  using Hook = std::function<void(Access&)>;
+  void on_handshake(Hook hook) { on_handshake_ = std::move(hook); }
+  void on_done(Hook hook) { on_done_ = std::move(hook); }
 
   AxilMaster(Vkt_switch* top, uint32_t seed) : top_(top), random_(seed) { idle(); }
 
@@ -73,6 +86,13 @@ class AxilMaster {
       if (aw_fire_) top_->s_axil_awvalid = 0;
       if (w_fire_) top_->s_axil_wvalid = 0;
       if (ar_fire_) top_->s_axil_arvalid = 0;
+      bool taken_before = access.address_taken && (access.data_taken || !access.write);
+      if (aw_fire_ || ar_fire_) access.address_taken = true;
+      if (w_fire_) access.data_taken = true;
+      if (!taken_before && access.address_taken && (access.data_taken || !access.write)) {
+        access.handshake_cycle = cycle;
+        if (on_handshake_) on_handshake_(access);
+      }
       if (access.write && b_fire_) {
         access.response = b_data_;
         finish(access, cycle);
@@ -123,12 +143,15 @@ class AxilMaster {
     access.done = true;
     access.done_cycle = cycle;
     active_ = false;
+    if (on_done_) on_done_(access);
   }
 
   Vkt_switch* top_;
   std::mt19937 random_;
   unsigned backpressure_ = 0;
   std::deque<Access> queue_;
+  Hook on_handshake_;
+  Hook on_done_;
   bool active_ = false;
   bool aw_fire_ = false, w_fire_ = false, b_fire_ = false, ar_fire_ = false, r_fire_ = false;
   unsigned b_data_ = 0, r_resp_ = 0;

@@ -1,6 +1,7 @@
 #include "kt_harness.h"
 
 #include <algorithm>
+#include <cmath>
 #include <cstdio>
 #include <sstream>
 
@@ -16,6 +17,30 @@ VerilatedContext* make_context(uint32_t seed) {
   context->fatalOnError(false);
   return context;
 }
+
+// The pps port and the second metadata beat are found at compile time, so the harness
+// builds against a design that has neither yet
+template <typename T>
+auto pps_pin(T& top, int) -> decltype(static_cast<bool>(top.pps), std::pair<bool, bool>()) {
+  return {true, static_cast<bool>(top.pps)};
+}
+template <typename T>
+std::pair<bool, bool> pps_pin(T&, long) {
+  return {false, false};
+}
+
+template <typename T>
+auto second_beat(const T& frame, int)
+    -> decltype(static_cast<uint64_t>(frame.stamp), std::pair<bool, uint64_t>()) {
+  return {true, static_cast<uint64_t>(frame.stamp)};
+}
+template <typename T>
+std::pair<bool, uint64_t> second_beat(const T&, long) {
+  return {false, 0};
+}
+
+uint32_t time_offset(uint32_t address) { return address & 0xFFFCu; }
+bool in_time_window(uint32_t address) { return (address & 0xF0000u) == time_reg::WINDOW; }
 
 std::string hex(uint64_t value) {
   char text[24];
@@ -72,6 +97,21 @@ Harness::Harness(const Options& options)
     side.pcap.open(options_.out_dir + "/port" + std::to_string(port) + ".pcap");
   }
   cpu_pcap_.open(options_.out_dir + "/cpu.pcap");
+
+  // Time window accesses reach the model at their handshake edge, and reads take the
+  // model's value as their response comes
+  axil_.on_handshake([this](AxilMaster::Access& access) {
+    if (!access.write || !in_time_window(access.address)) return;
+    time_model_.write(access.handshake_cycle, time_offset(access.address), access.data,
+                      access.strobe);
+  });
+  axil_.on_done([this](AxilMaster::Access& access) {
+    if (access.write || !in_time_window(access.address) || !access.address_taken) return;
+    uint32_t value = 0;
+    access.expected_known =
+        time_model_.read(access.handshake_cycle, time_offset(access.address), &value);
+    access.expected = value;
+  });
   top_->eval();
 }
 
@@ -129,8 +169,143 @@ void Harness::stop_rx_clock(unsigned port) {
 void Harness::start_rx_clock(unsigned port) {
   Scheduler::Clock& clock = scheduler_.clock(sides_.at(port)->rx_clock);
   if (!clock.stopped) return;
-  clock.next_rise_ps = scheduler_.now() + XGMII_PERIOD_PS;
+  clock.next_rise_fs = scheduler_.now_fs() + clock.period_fs;
   clock.stopped = false;
+}
+
+void Harness::set_xgmii_ppm(unsigned port, bool receive, double ppm) {
+  PortSide& side = *sides_.at(port);
+  double period = static_cast<double>(XGMII_PERIOD_PS * FS_PER_PS) * (1.0 + ppm * 1e-6);
+  scheduler_.set_period_fs(receive ? side.rx_clock : side.tx_clock,
+                           static_cast<uint64_t>(period + 0.5));
+}
+
+// STAMPS
+
+void StampStats::add(const StampStats& other) {
+  checked += other.checked;
+  flagged += other.flagged;
+  worst_ns = std::max(worst_ns, other.worst_ns);
+  for (unsigned kind = 0; kind < 2; ++kind) {
+    for (unsigned lane = 0; lane < 2; ++lane) lanes[kind][lane] += other.lanes[kind][lane];
+  }
+}
+
+void Harness::allow_unlocked(uint64_t until_fs) {
+  for (auto& side : sides_) {
+    side->rx_unlocked_until_fs = std::max(side->rx_unlocked_until_fs, until_fs);
+    side->tx_unlocked_until_fs = std::max(side->tx_unlocked_until_fs, until_fs);
+  }
+}
+
+bool Harness::stamp_beat_present() const {
+  return second_beat(AxisSink::Received{}, 0).first;
+}
+
+uint64_t Harness::expected_stamp(uint64_t smd_fs, unsigned lane) const {
+  PtpUnits lanes = static_cast<PtpUnits>(lane) * 4 * PTP_UNITS_PER_NS / 5;  // 0.8 ns each
+  return stamp_of(time_model_.clock().at(smd_fs) + lanes);
+}
+
+bool Harness::unlocked_allowed(uint64_t until_fs, uint64_t smd_fs) const {
+  return smd_fs <= until_fs;
+}
+
+// SMD of every express and start mPacket the partner put on the receive pins in this word
+void Harness::record_smd(unsigned port, size_t mpackets_before, uint64_t sample_fs,
+                         uint64_t period_fs) {
+  const auto& mpackets = sides_[port]->partner.tx.mpackets();
+  for (size_t index = mpackets_before; index < mpackets.size(); ++index) {
+    const MpacketInfo& mpacket = mpackets[index];
+    if (mpacket.kind != MpacketKind::Express && mpacket.kind != MpacketKind::Start) continue;
+    unsigned start_lane = static_cast<unsigned>(mpacket.start_octet % 8);
+    unsigned smd = start_lane + OCTET_SMD;
+    SmdRecord record;
+    record.port = port;
+    record.edge_fs = sample_fs + (smd / 8) * period_fs;
+    record.lane = smd % 8;
+    record.start_lane = start_lane;
+    record.express = mpacket.kind == MpacketKind::Express;
+    rx_smd_[mpacket.frame_id] = record;
+  }
+
+  // Records of frames that never reached the CPU are dropped after a while
+  const uint64_t keep_fs = 4000000ull * 1000 * 1000;
+  while (!rx_smd_.empty() && rx_smd_.begin()->second.edge_fs + keep_fs < sample_fs) {
+    rx_smd_.erase(rx_smd_.begin());
+  }
+}
+
+void Harness::check_rx_stamp(uint64_t id, uint64_t stamp) {
+  auto found = rx_smd_.find(id);
+  if (found == rx_smd_.end()) {
+    error("no receive SMD recorded for frame " + hex(id) + " to the CPU, so its stamp cannot be checked");
+    return;
+  }
+  const SmdRecord& record = found->second;
+  StampCheck check;
+  check.id = id;
+  check.port = record.port;
+  check.express = record.express;
+  check.start_lane = record.start_lane;
+  check.smd_fs = record.edge_fs;
+  check.expected = expected_stamp(record.edge_fs, record.lane);
+  check.stamp = stamp;
+  check.flagged = (stamp & STAMP_UNCERTAIN) != 0;
+  check.error_ns = stamp_difference_ns(stamp, check.expected);
+  rx_smd_.erase(found);
+
+  std::string what = "receive stamp of frame " + hex(id) + " from port " + std::to_string(check.port);
+  if (!(stamp & STAMP_VALID)) error(what + " is not VALID: " + hex(stamp));
+  if (check.flagged) {
+    if (!unlocked_allowed(sides_[check.port]->rx_unlocked_until_fs, check.smd_fs)) {
+      error(what + " is flagged UNCERTAIN outside the lock window");
+    }
+    ++rx_stamps_.flagged;
+  } else {
+    rx_stamps_.worst_ns = std::max(rx_stamps_.worst_ns, std::abs(check.error_ns));
+    if (std::abs(check.error_ns) > STAMP_LIMIT_NS) {
+      char text[160];
+      std::snprintf(text, sizeof text, " is off by %.3f ns (stamp %llx, model %llx)", check.error_ns,
+                    static_cast<unsigned long long>(stamp),
+                    static_cast<unsigned long long>(check.expected));
+      error(what + text);
+    }
+  }
+  ++rx_stamps_.checked;
+  ++rx_stamps_.lanes[check.express][check.start_lane == 4];
+  if (rx_stamp_log_.size() < 100000) rx_stamp_log_.push_back(check);
+}
+
+bool Harness::check_two_step(unsigned port, uint16_t tag, uint64_t stamp) {
+  auto found = two_step_expected_.find({port, tag});
+  if (found == two_step_expected_.end()) return false;
+  StampCheck check = found->second;
+  two_step_expected_.erase(found);
+  check.stamp = stamp;
+  check.flagged = (stamp & STAMP_UNCERTAIN) != 0;
+  check.error_ns = stamp_difference_ns(stamp, check.expected);
+  std::string what = "two-step stamp of frame " + hex(check.id) + " at port " + std::to_string(port);
+  if (!(stamp & STAMP_VALID)) error(what + " is not VALID: " + hex(stamp));
+  if (check.flagged) {
+    if (!unlocked_allowed(sides_[port]->tx_unlocked_until_fs, check.smd_fs)) {
+      error(what + " is flagged UNCERTAIN outside the lock window");
+    }
+    ++tx_stamps_.flagged;
+  } else {
+    tx_stamps_.worst_ns = std::max(tx_stamps_.worst_ns, std::abs(check.error_ns));
+    if (std::abs(check.error_ns) > STAMP_LIMIT_NS) {
+      char text[160];
+      std::snprintf(text, sizeof text, " is off by %.3f ns (stamp %llx, model %llx)", check.error_ns,
+                    static_cast<unsigned long long>(stamp),
+                    static_cast<unsigned long long>(check.expected));
+      error(what + text);
+    }
+  }
+  ++tx_stamps_.checked;
+  ++tx_stamps_.lanes[check.express][check.start_lane == 4];
+  if (tx_stamp_log_.size() < 100000) tx_stamp_log_.push_back(check);
+  return true;
 }
 
 void Harness::set_rx_reset(unsigned port, bool asserted) { sides_.at(port)->rx_reset = asserted; }
@@ -211,6 +386,7 @@ uint64_t Harness::inject(const CpuControl& control, std::vector<uint8_t> octets)
   uint64_t id = next_id();
   size_t offset = octets.size() - 4;
   octets = stamp(std::move(octets), id, offset);
+  if (control.two_step) two_step_tags_[id] = control.tag;
   cpu_in_.push(control.beat(), octets);
   model_.inject(control, octets, id, now_ps());
   return id;
@@ -281,6 +457,8 @@ bool Harness::traffic_idle() const {
 // CLOCK DOMAINS
 
 void Harness::core_before() {
+  core_sampled_high_ = top_->core_rst_n;
+
   // Nothing is accepted or offered while the core is in reset. The first cycles are
   // skipped because the reset is synchronous.
   core_reset_cycles_ = top_->core_rst_n ? 0 : core_reset_cycles_ + 1;
@@ -299,6 +477,17 @@ void Harness::core_before() {
 }
 
 void Harness::core_after() {
+  // PTP clock of this edge, and pps as the edge left it
+  uint64_t edge = scheduler_.clock(core_clock_).cycles;
+  time_model_.edge(edge, scheduler_.now_fs(), core_sampled_high_);
+  std::pair<bool, bool> pps = pps_pin(*top_, 0);
+  pps_present_ = pps.first;
+  if (core_sampled_high_ && pps.second != pps_level_) {
+    (pps.second ? pps_rises_ : pps_falls_).push_back(edge);
+  }
+  pps_level_ = pps.second;
+  if (!core_sampled_high_) allow_unlocked(scheduler_.now_fs() + LOCK_TIME_NS * 1000 * 1000);
+
   if (!core_plan_.empty()) {
     bool was_reset = core_reset_;
     core_reset_ = core_plan_.front().asserted;
@@ -329,6 +518,10 @@ void Harness::rx_after(unsigned port) {
     if (was_reset && !side.rx_reset && side.on_rx_release) side.on_rx_release();
   }
   set_bits(top_->xgmii_rx_rst_n, port, 1, side.rx_reset ? 0 : 1);
+  if (side.rx_reset) {
+    side.rx_unlocked_until_fs = std::max(side.rx_unlocked_until_fs,
+                                         scheduler_.now_fs() + LOCK_TIME_NS * 1000 * 1000);
+  }
 
   // Partner transmit, or raw words while the partner is idle, through the link, onto
   // the receive pins
@@ -349,6 +542,9 @@ void Harness::rx_after(unsigned port) {
   }
   uint64_t sample_ps = scheduler_.now() + XGMII_PERIOD_PS * (1 + delay);
   side.in_word_ps.push_back(sample_ps);
+  const Scheduler::Clock& rx_clock = scheduler_.clock(side.rx_clock);
+  record_smd(port, mpackets_before, rx_clock.next_rise_fs + delay * rx_clock.period_fs,
+             rx_clock.period_fs);
   const auto& mpackets = side.partner.tx.mpackets();
   for (size_t index = mpackets_before; index < mpackets.size(); ++index) {
     if (mpackets[index].kind != MpacketKind::Express) continue;
@@ -394,6 +590,11 @@ void Harness::tx_before(unsigned port) {
 
   // Pin monitor: transmit rules and latency
   side.out_word_ps.push_back(scheduler_.now() - XGMII_PERIOD_PS);
+  side.out_word_fs.push_back(scheduler_.now_fs() - scheduler_.clock(side.tx_clock).period_fs);
+  if (side.tx_reset) {
+    side.tx_unlocked_until_fs = std::max(side.tx_unlocked_until_fs,
+                                         scheduler_.now_fs() + LOCK_TIME_NS * 1000 * 1000);
+  }
   size_t violations_before = side.pins.violations().size();
   side.pins.step(word);
   for (size_t index = violations_before; index < side.pins.violations().size(); ++index) {
@@ -503,6 +704,29 @@ void Harness::frame_on_pins(unsigned port, const RxFrame& frame) {
   }
   ++side.frames_out;
   if (frame.express) ++side.express_out;
+
+  // A two-step CPU frame waits for its FIFO entry, stamped at the launch edge of its SMD
+  auto two_step = two_step_tags_.find(id);
+  if (frame.status == RxStatus::Good && two_step != two_step_tags_.end()) {
+    unsigned start_lane = 0;
+    const auto& records = side.pins.mpackets();
+    for (auto it = records.rbegin(); it != records.rend(); ++it) {
+      if (it->start_word == frame.start_word) {
+        start_lane = it->start_lane;
+        break;
+      }
+    }
+    unsigned smd = start_lane + OCTET_SMD;
+    StampCheck check;
+    check.id = id;
+    check.port = port;
+    check.transmit = true;
+    check.express = frame.express;
+    check.start_lane = start_lane;
+    check.smd_fs = side.out_word_fs.at(frame.start_word + smd / 8);
+    check.expected = expected_stamp(check.smd_fs, smd % 8);
+    two_step_expected_.insert({{port, two_step->second}, check});
+  }
   if (frame.fragments > 1) ++side.fragments_out;
   auto in = express_in_ps_.find(id);
   if (frame.status == RxStatus::Good && in != express_in_ps_.end()) {
@@ -582,6 +806,14 @@ void Harness::cpu_frame(const AxisSink::Received& frame) {
     ++cpu_aborts_;
     note("a frame to the CPU was aborted");
     return;
+  }
+  if (check_stamps_) {
+    std::pair<bool, uint64_t> stamp = second_beat(frame, 0);
+    if (!stamp.first) {
+      error("the harness takes no second metadata beat, so no receive stamp can be checked");
+    } else {
+      check_rx_stamp(id_of(frame.octets), stamp.second);
+    }
   }
   ++cpu_received_;
   last_output_ps_ = now_ps();

@@ -13,6 +13,7 @@
 #include "kt_axi.h"
 #include "kt_mm_model.h"
 #include "kt_pcap.h"
+#include "kt_ptp.h"
 #include "kt_sim.h"
 #include "kt_switch_model.h"
 
@@ -23,6 +24,8 @@ constexpr uint64_t XGMII_PERIOD_PS = 6400;
 constexpr uint64_t OCTET_PS = 800;
 constexpr uint32_t ID_TAG = 0xA5000000u;  // high octet of every frame number
 constexpr unsigned LINK_DELAY_WORDS = 208;  // store-and-forward delay of a fault link
+constexpr uint64_t LOCK_TIME_NS = 40000;     // local time locked again after a reset or step
+constexpr double STAMP_LIMIT_NS = 0.8;
 
 struct Options {
   unsigned num_ports = 6;
@@ -91,11 +94,46 @@ struct PortSide {
   uint64_t aborted_out = 0;
 
   size_t tx_records_seen = 0;
+  // stamps of this domain may be flagged UNCERTAIN up to these times, fs
+  uint64_t rx_unlocked_until_fs = 0;
+  uint64_t tx_unlocked_until_fs = 0;
+  std::vector<uint64_t> out_word_fs;  // word index at the transmit pins -> launch edge, fs
   PcapWriter pcap;
   uint64_t frames_out = 0;
   uint64_t express_out = 0;
   uint64_t fragments_out = 0;
   MacTally tally;
+};
+
+// Where the SMD of a frame's first mPacket crossed the pins
+struct SmdRecord {
+  unsigned port = 0;
+  uint64_t edge_fs = 0;  // XGMII edge of the word that carries the SMD
+  unsigned lane = 0;     // of the SMD
+  unsigned start_lane = 0;  // of /S/
+  bool express = true;
+};
+
+// One stamp checked against the model
+struct StampCheck {
+  uint64_t id = 0;
+  unsigned port = 0;
+  bool transmit = false;
+  bool express = true;
+  unsigned start_lane = 0;
+  uint64_t smd_fs = 0;
+  uint64_t expected = 0;
+  uint64_t stamp = 0;
+  double error_ns = 0;
+  bool flagged = false;
+};
+
+struct StampStats {
+  uint64_t checked = 0;      // stamps compared with the model
+  uint64_t flagged = 0;      // UNCERTAIN, inside a window that allows it
+  double worst_ns = 0;       // largest error of an unflagged stamp
+  uint64_t lanes[2][2] = {};  // [express][/S/ in lane 4]
+  void add(const StampStats& other);
 };
 
 struct LatencyRecord {
@@ -129,6 +167,36 @@ class Harness {
   bool run_until(const std::function<bool()>& done, uint64_t timeout_ns);
   void stop_rx_clock(unsigned port);
   void start_rx_clock(unsigned port);
+  uint64_t now_fs() const { return scheduler_.now_fs(); }
+  // XGMII clock of one port and direction off its nominal 6,400 ps by ppm
+  void set_xgmii_ppm(unsigned port, bool receive, double ppm);
+
+  // PTP CLOCK, model and pins
+  TimeWindowModel& time_model() { return time_model_; }
+  bool pps_present() const { return pps_present_; }
+  bool pps_level() const { return pps_level_; }
+  const std::vector<uint64_t>& pps_rises() const { return pps_rises_; }  // core edges
+  const std::vector<uint64_t>& pps_falls() const { return pps_falls_; }
+  uint64_t core_edge_fs(uint64_t edge) const { return time_model_.clock().edge_fs(edge); }
+
+  // STAMPS
+  // Stamps of frames to the CPU and two-step entries are checked once this is on. A
+  // stamp may be flagged UNCERTAIN only inside the lock window after a reset of its
+  // domain or of the core (kept by the harness) or after a step (allow_unlocked).
+  void check_stamps(bool enabled) { check_stamps_ = enabled; }
+  void allow_unlocked(uint64_t until_fs);
+  bool stamp_beat_present() const;
+  const StampStats& rx_stamps() const { return rx_stamps_; }
+  const StampStats& tx_stamps() const { return tx_stamps_; }
+  const std::vector<StampCheck>& rx_stamp_log() const { return rx_stamp_log_; }
+  const std::vector<StampCheck>& tx_stamp_log() const { return tx_stamp_log_; }
+  // Two-step frames seen leaving the pins, waiting for their FIFO entries: key (port, tag)
+  std::multimap<std::pair<unsigned, uint16_t>, StampCheck>& two_step_expected() {
+    return two_step_expected_;
+  }
+  // Checks one FIFO entry against the frame that left the pins; false when none matches
+  bool check_two_step(unsigned port, uint16_t tag, uint64_t stamp);
+  uint64_t expected_stamp(uint64_t smd_fs, unsigned lane) const;
 
   // RESETS
   void reset_all();
@@ -199,6 +267,9 @@ class Harness {
   void frame_out(unsigned port, const RxFrame& frame);
   void frame_on_pins(unsigned port, const RxFrame& frame);
   void cpu_frame(const AxisSink::Received& frame);
+  void check_rx_stamp(uint64_t id, uint64_t stamp);
+  bool unlocked_allowed(uint64_t until_fs, uint64_t smd_fs) const;
+  void record_smd(unsigned port, size_t mpackets_before, uint64_t sample_fs, uint64_t period_fs);
   bool match(unsigned egress, const std::vector<uint8_t>& octets, Expected* found);
   uint64_t id_of(const std::vector<uint8_t>& octets) const;
 
@@ -213,6 +284,21 @@ class Harness {
   AxisSink cpu_out_;
   std::mt19937 random_;
   PcapWriter cpu_pcap_;
+
+  TimeWindowModel time_model_;
+  bool core_sampled_high_ = false;
+  bool pps_present_ = false;
+  bool pps_level_ = false;
+  std::vector<uint64_t> pps_rises_;
+  std::vector<uint64_t> pps_falls_;
+  bool check_stamps_ = false;
+  std::map<uint64_t, SmdRecord> rx_smd_;     // frame number -> receive SMD
+  std::map<uint64_t, uint16_t> two_step_tags_;  // frame number -> tag of a two-step CPU frame
+  std::multimap<std::pair<unsigned, uint16_t>, StampCheck> two_step_expected_;
+  StampStats rx_stamps_;
+  StampStats tx_stamps_;
+  std::vector<StampCheck> rx_stamp_log_;
+  std::vector<StampCheck> tx_stamp_log_;
 
   size_t core_clock_ = 0;
   bool core_reset_ = true;

@@ -9,6 +9,8 @@
 
 namespace kt {
 
+constexpr uint64_t FS_PER_PS = 1000;
+
 // BIT FIELDS OF VERILATED PORTS
 // Packed port arrays become CData, SData, IData, QData or VlWide depending on the port
 // count, so every access goes through these functions.
@@ -56,7 +58,8 @@ inline void set_bits(VlWide<N>& signal, unsigned lsb, unsigned width, uint64_t v
 }
 
 // CLOCK SCHEDULER
-// Rising edges are processed in time order. Before an edge the domain samples the
+// Rising edges are processed in time order, kept in femtoseconds so that a period can be
+// off its nominal value by a fraction of a picosecond. Before an edge the domain samples the
 // handshakes of the cycle that ends; after it the domain drives the inputs of the next
 // cycle. Falling edges only clear the clock and are evaluated with the next edge of any
 // clock, which halves the evaluations since no logic uses a falling edge.
@@ -64,8 +67,8 @@ class Scheduler {
  public:
   struct Clock {
     std::string name;
-    uint64_t period_ps = 0;
-    uint64_t next_rise_ps = 0;
+    uint64_t period_fs = 0;
+    uint64_t next_rise_fs = 0;
     bool high = false;
     bool low_evaluated = true;
     std::function<void(bool)> set;   // drive the clock pin
@@ -81,8 +84,8 @@ class Scheduler {
              std::function<void(bool)> set) {
     Clock clock;
     clock.name = name;
-    clock.period_ps = period_ps;
-    clock.next_rise_ps = phase_ps;
+    clock.period_fs = period_ps * FS_PER_PS;
+    clock.next_rise_fs = phase_ps * FS_PER_PS;
     clock.set = std::move(set);
     clock.set(false);
     clocks_.push_back(std::move(clock));
@@ -90,20 +93,26 @@ class Scheduler {
   }
 
   Clock& clock(size_t index) { return clocks_[index]; }
-  uint64_t now() const { return now_ps_; }
+  uint64_t now() const { return now_fs_ / FS_PER_PS; }
+  uint64_t now_fs() const { return now_fs_; }
+
+  // A period off its nominal value by parts per million, kept in femtoseconds. The next
+  // rise keeps its time, so only later edges move.
+  void set_period_fs(size_t index, uint64_t period_fs) { clocks_[index].period_fs = period_fs; }
 
   // Runs every edge up to and including time end_ps.
   void run_until(uint64_t end_ps) {
+    uint64_t end_fs = end_ps * FS_PER_PS;
     while (true) {
       uint64_t next = UINT64_MAX;
       for (const Clock& clock : clocks_) {
-        if (!clock.stopped && clock.next_rise_ps < next) next = clock.next_rise_ps;
+        if (!clock.stopped && clock.next_rise_fs < next) next = clock.next_rise_fs;
       }
-      if (next == UINT64_MAX || next > end_ps) break;
-      now_ps_ = next;
+      if (next == UINT64_MAX || next > end_fs) break;
+      now_fs_ = next;
       step_edges(next);
     }
-    if (end_ps > now_ps_) now_ps_ = end_ps;
+    if (end_fs > now_fs_) now_fs_ = end_fs;
   }
 
  private:
@@ -111,12 +120,12 @@ class Scheduler {
     // Falls that happened since the last evaluation
     bool need_low_eval = false;
     for (Clock& clock : clocks_) {
-      if (clock.high && time >= clock.next_rise_ps - clock.period_ps / 2) {
+      if (clock.high && time >= clock.next_rise_fs - clock.period_fs / 2) {
         clock.high = false;
         clock.set(false);
         clock.low_evaluated = false;
       }
-      if (!clock.stopped && clock.next_rise_ps == time && !clock.low_evaluated) {
+      if (!clock.stopped && clock.next_rise_fs == time && !clock.low_evaluated) {
         need_low_eval = true;
       }
     }
@@ -125,7 +134,7 @@ class Scheduler {
 
     edge_.clear();
     for (size_t index = 0; index < clocks_.size(); ++index) {
-      if (!clocks_[index].stopped && clocks_[index].next_rise_ps == time) edge_.push_back(index);
+      if (!clocks_[index].stopped && clocks_[index].next_rise_fs == time) edge_.push_back(index);
     }
     for (size_t index : edge_) {
       if (clocks_[index].before) clocks_[index].before();
@@ -138,7 +147,7 @@ class Scheduler {
     for (size_t index : edge_) {
       Clock& clock = clocks_[index];
       ++clock.cycles;
-      clock.next_rise_ps += clock.period_ps;
+      clock.next_rise_fs += clock.period_fs;
       if (clock.after) clock.after();
     }
   }
@@ -146,7 +155,7 @@ class Scheduler {
   std::function<void()> eval_;
   std::vector<Clock> clocks_;
   std::vector<size_t> edge_;
-  uint64_t now_ps_ = 0;
+  uint64_t now_fs_ = 0;
 };
 
 }  // namespace kt

@@ -19,13 +19,14 @@ namespace {
 void usage() {
   std::printf("usage: kt_tb [--test NAME[,NAME]] [--seed N] [--out DIR] [--cases DIR] [--sizes PCAP]"
               " [--verbose]\ntests:");
-  for (const kt::TestCase& test : kt::test_cases()) std::printf(" %s", test.name.c_str());
+  for (const kt::TestCase& test : kt::all_test_cases()) std::printf(" %s", test.name.c_str());
   std::printf("\n");
 }
 
 }  // namespace
 
 int main(int argc, char** argv) {
+  const std::vector<kt::TestCase> tests = kt::all_test_cases();
   kt::Options options;
   options.num_ports = KT_NUM_PORTS;
   options.num_cells = KT_NUM_CELLS;
@@ -67,7 +68,7 @@ int main(int argc, char** argv) {
   }
   if (selected.empty()) {
     // The full sweeps run only when named
-    for (const kt::TestCase& test : kt::test_cases()) {
+    for (const kt::TestCase& test : tests) {
       if (test.name.find("_full") == std::string::npos) selected.push_back(test.name);
     }
   }
@@ -77,7 +78,7 @@ int main(int argc, char** argv) {
   unsigned failed = 0;
   for (const std::string& name : selected) {
     const kt::TestCase* found = nullptr;
-    for (const kt::TestCase& test : kt::test_cases()) {
+    for (const kt::TestCase& test : tests) {
       if (test.name == name) found = &test;
     }
     if (!found) {

@@ -14,5 +14,13 @@ struct TestCase {
 };
 
 const std::vector<TestCase>& test_cases();
+const std::vector<TestCase>& time_test_cases();  // the time unit
+
+// Every test, in the order above
+inline std::vector<TestCase> all_test_cases() {
+  std::vector<TestCase> cases = test_cases();
+  for (const TestCase& test : time_test_cases()) cases.push_back(test);
+  return cases;
+}
 
 }  // namespace kt

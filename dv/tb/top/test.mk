@@ -3,7 +3,7 @@ TOP_BUILD := $(BUILD)/top
 TOP_MODEL_SOURCES := dv/model/switch/kt_switch_model.cpp \
 	$(filter-out %_test.cpp,$(wildcard dv/model/mm/*.cpp dv/model/common/*.cpp))
 TOP_TB_SOURCES := $(TOP_DIR)/kt_tb_main.cpp $(TOP_DIR)/kt_harness.cpp $(TOP_DIR)/kt_tests.cpp \
-	$(TOP_DIR)/kt_regs.cpp
+	$(TOP_DIR)/kt_time_tests.cpp $(TOP_DIR)/kt_regs.cpp
 TOP_HEADERS := $(wildcard $(TOP_DIR)/*.h dv/model/*/*.h include/*.h)
 TOP_RTL := $(shell cat rtl/kt_switch.f rtl/kt_switch_chk.f 2> /dev/null)
 TOP_INCLUDES := -I$(CURDIR)/$(TOP_DIR) -I$(CURDIR)/dv/model/switch -I$(CURDIR)/dv/model/mm \
@@ -17,11 +17,13 @@ TOP_TESTS := registers line_rate line_rate_preempt reassembly latency preempt_ed
 	admission link_fault bad_repeater resets forwarding mode_changes smoke \
 	reset_bursts core_reset_bursts rx_clock_loss rx_clock_core_reset short_gaps cpu_stream \
 	thresholds traps corners verification port_registers host_registers verify_restart_sweep \
-	hold_final_sweep runt_burst
+	hold_final_sweep runt_burst time_registers time_pps time_rx_stamps time_two_step time_resets \
+	time_workload
 
 # Tests that fail on the current design, listed in the README's known issues. They still
 # run, and their failure is reported without failing the target.
-TOP_KNOWN_FAIL :=
+# time_*: the time unit is not in the design yet (no window at 0xD0000, no pps, no stamps)
+TOP_KNOWN_FAIL := time_registers time_pps time_rx_stamps time_two_step time_resets time_workload
 
 # More start states: every flop starts at random values drawn from the seed
 TOP_START_SEEDS := 2 3 4 5 6
@@ -57,7 +59,7 @@ $(TOP_BUILD)/$(1)/run/$(4).ok: $(TOP_BUILD)/$(1)/kt_tb
 		--out $(TOP_BUILD)/$(1)/run/$(4) $(3) > $(TOP_BUILD)/$(1)/run/$(4).log 2>&1 && \
 		dv/scripts/check_pcap.sh $(TOP_BUILD)/$(1)/run/$(4) >> $(TOP_BUILD)/$(1)/run/$(4).log 2>&1; \
 	then \
-		grep -E '^(line rate|express latency|reassembly|preemption corners|hold sweep|admission|link fault|bad repeater|smoke|cpu port|reset bursts|core reset bursts|receive clock loss|receive clock and core reset|short gaps|runt burst|cpu stream|thresholds|traps|verification|port registers|host registers)' \
+		grep -E '^(line rate|express latency|reassembly|preemption corners|hold sweep|admission|link fault|bad repeater|smoke|cpu port|reset bursts|core reset bursts|receive clock loss|receive clock and core reset|short gaps|runt burst|cpu stream|thresholds|traps|verification|port registers|host registers|time )' \
 			$(TOP_BUILD)/$(1)/run/$(4).log || true; \
 		echo "PASS: top_$(1)_$(4)"; touch $$@; \
 	else \
@@ -109,3 +111,14 @@ $(TOP_BUILD)/sizes_full.pcap: dv/tests/cases/gen_frames.py
 $(TOP_FULL_RUNS): $(TOP_BUILD)/sizes_full.pcap
 
 TEST_TARGETS += test-top
+
+# The PTP model's own checks against hand-worked values, without any RTL
+PTP_MODEL_SOURCES := dv/model/common/kt_ptp_test.cpp dv/model/common/kt_ptp.cpp
+.PHONY: test-ptp_model
+test-ptp_model: $(PTP_MODEL_SOURCES) dv/model/common/kt_ptp.h
+	mkdir -p $(BUILD)/ptp_model
+	$(CXX) -std=c++17 -O2 -Wall -Wextra -Idv/model/common $(PTP_MODEL_SOURCES) \
+		-o $(BUILD)/ptp_model/kt_ptp_test
+	$(BUILD)/ptp_model/kt_ptp_test
+
+TEST_TARGETS += test-ptp_model
