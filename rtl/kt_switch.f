@@ -43,6 +43,7 @@ rtl/fdb/kt_fdb_learn_queue.sv
 rtl/fdb/kt_fdb_way.sv
 rtl/fdb/kt_fdb_stages.sv
 rtl/fdb/kt_fdb_pipe.sv
+rtl/fdb/kt_fdb_cam.sv
 rtl/fdb/kt_fdb_engine.sv
 rtl/fdb/kt_fdb_host.sv
 rtl/fdb/kt_fdb_regs.sv

@@ -647,13 +647,6 @@ module kt_fdb_engine
   // STAGE 4 VIEW
   // The engine keeps its own copy of the pipeline's stage 4 and compares the CAM
   // itself, so that the decision starts from registers of the engine.
-  always_comb begin
-    for (int index = 0; index < CAM_DEPTH; index++) begin
-      compare_cam_match[index] = cam_entries[index].valid &&
-          cam_entries[index].mac == compare_op.mac && cam_entries[index].vid == compare_op.vid;
-    end
-  end
-
   always_ff @(posedge core_clk) begin
     if (!core_rst_n) begin
       view_valid <= 1'b0;
@@ -702,51 +695,18 @@ module kt_fdb_engine
   end
 
   // CAM
-  // The CAM is written at the end of the decision cycle, so the next decision sees the
-  // write. Its match was taken a cycle earlier, so a slot whose key changed at the last
-  // edge is masked, for the decision here and for lookups in the pipeline.
-  logic   [CAM_DEPTH-1:0] cam_valid;
-  entry_t [CAM_DEPTH-1:0] cam_data;
-  logic                   stale_next;
-
-  always_ff @(posedge core_clk) begin
-    if (!core_rst_n) begin
-      cam_valid <= '0;
-    end else if (cam_write.entry_write) begin
-      cam_valid[cam_write.index] <= cam_write.entry.valid;
-    end
-  end
-
-  always_ff @(posedge core_clk) begin
-    if (cam_write.entry_write) begin
-      cam_data[cam_write.index] <= cam_write.entry;
-    end
-  end
-
-  always_ff @(posedge core_clk) begin
-    if (!core_rst_n) begin
-      cam_ages <= '0;
-    end else if (cam_write.age_write) begin
-      cam_ages[cam_write.index] <= cam_write.age;
-    end
-  end
-
-  always_comb begin
-    for (int index = 0; index < CAM_DEPTH; index++) begin
-      cam_entries[index]       = cam_data[index];
-      cam_entries[index].valid = cam_valid[index];
-    end
-  end
-
-  assign stale_next = cam_write.entry_write && cam_write.key_changed;
-
-  always_ff @(posedge core_clk) begin
-    if (!core_rst_n) begin
-      cam_stale <= '0;
-    end else if (stale_next || cam_stale != '0) begin
-      cam_stale <= stale_next ? CAM_DEPTH'(1) << cam_write.index : '0;
-    end
-  end
+  // Written at the end of the decision cycle, so the next decision sees the write.
+  kt_fdb_cam u_cam (
+      .core_clk     (core_clk),
+      .core_rst_n   (core_rst_n),
+      .cam_write    (cam_write),
+      .compare_mac  (compare_op.mac),
+      .compare_vid  (compare_op.vid),
+      .compare_match(compare_cam_match),
+      .entries      (cam_entries),
+      .ages         (cam_ages),
+      .stale        (cam_stale)
+  );
 
   // DECISION FOR THE HOST
   // Registered, so the decide stage does not run on into the host sequencer.
