@@ -30,10 +30,6 @@ constexpr uint64_t FS_PER_NS = 1000000;
 // says what a stamp taken before the mark holds.
 constexpr uint64_t STEP_QUIET_NS = 2000;
 
-// A domain compares its first mark at the earliest a mark period after its reset, so a
-// stamp taken sooner cannot come from a locked time
-constexpr double UNLOCKED_NS = 250;
-
 // TIME_STATUS shows a lock level that has crossed a synchronizer into the core
 constexpr uint64_t SYNC_MARGIN_NS = 100;
 
@@ -141,7 +137,7 @@ uint64_t wait_locked(Harness& h, uint32_t mask, uint64_t timeout_ns, const std::
   while (h.now_ps() - start < timeout_ns * 1000) {
     status = h.read(time_address(time_reg::STATUS));
     if ((status & mask) == mask) return (h.now_ps() - start) / 1000;
-    h.run_ns(250);
+    h.run_ns(200);
   }
   h.error(what + ": TIME_STATUS 0x" + hex(status) + " not locked within " +
           std::to_string(timeout_ns / 1000) + " us, missing 0x" + hex(mask & ~status));
@@ -584,19 +580,26 @@ bool test_time_rx_stamps(Harness& h) {
   read_now(h);
 
   // A step, with the ports quiet until the next mark has reached every domain
+  h.write(KT_WINDOW_HOST + KT_HOST_IRQ_STATUS, time_reg::IRQ_LOCK_LOST);
   uint64_t step_fs = h.now_fs();
   step(h, 1, 500000000);
+  uint64_t step_ps = h.now_ps();
   h.allow_unlocked(step_fs + LOCK_TIME_NS * FS_PER_NS + STEP_QUIET_NS * FS_PER_NS);
   h.run_ns(STEP_QUIET_NS);
   stamp_burst(h, round++);
+  wait_locked(h, all_locked(h), 2 * LOCK_TIME_NS, "after a step");
+  uint64_t step_lock_ns = (h.now_ps() - step_ps) / 1000;
+  if (step_lock_ns > LOCK_TIME_NS) h.error("lock took " + std::to_string(step_lock_ns) + " ns after a step");
+  if (!(regs::irq_status(h) & time_reg::IRQ_LOCK_LOST)) h.error("a step of 1.5 s did not set LOCK_LOST");
   h.drain(100000);
-  wait_locked(h, all_locked(h), LOCK_TIME_NS, "after a step");
   stamp_burst(h, round++);
   h.drain(100000);
 
   print_stamps("time rx stamps", h);
-  std::printf("time rx stamps: nominal clocks %llu stamps, worst %.3f ns\n",
-              static_cast<unsigned long long>(nominal.checked), nominal.worst_ns);
+  std::printf("time rx stamps: nominal clocks %llu stamps, worst %.3f ns; every domain locked "
+              "%.1f us after a step of 1.5 s\n",
+              static_cast<unsigned long long>(nominal.checked), nominal.worst_ns,
+              static_cast<double>(step_lock_ns) / 1000);
   const StampStats& rx = h.rx_stamps();
   if (rx.lanes[1][0] == 0 || rx.lanes[1][1] == 0 || rx.lanes[0][0] == 0 || rx.lanes[0][1] == 0) {
     h.error("not every kind of start (express and preemptable, /S/ in lane 0 and 4) was stamped");
@@ -744,7 +747,6 @@ bool test_time_resets(Harness& h) {
   regs::irq_enable(h, time_reg::IRQ_LOCK_LOST);
   unsigned ports = h.ports();
   uint64_t worst_lock_ns = 0;
-  unsigned unlocked_seen = 0;  // frames stamped right after a receive reset that reached the CPU
   unsigned unlocked_checked = 0;  // stamps taken while TIME_STATUS showed their domain unlocked
   uint16_t tag = 0x2000;
 
@@ -780,21 +782,25 @@ bool test_time_resets(Harness& h) {
     h.set_tx_reset(tx_port, false);
     uint64_t release_ps = h.now_ps();
     uint64_t release_fs = h.now_fs() + XGMII_PERIOD_PS * FS_PER_PS;
-    uint64_t unlocked_id = ptp_to_cpu(h, port, true, 64);  // before any mark can have arrived
+    ptp_to_cpu(h, port, true, 64);  // meets the port still link-down
     first_cycle_read(h, time_reg::STATUS);
 
     // Frames both ways every 4 us until both domains are locked again, few enough for the
-    // two-step FIFO. A poll that still reads a domain unlocked marks the time up to which
-    // its stamps must be flagged.
+    // two-step FIFO, and TIME_STATUS polled every 200 ns. A poll that still reads a domain
+    // unlocked marks the time up to which its stamps must be flagged.
     uint64_t rx_unlocked_fs = 0;
     uint64_t tx_unlocked_fs = 0;
     uint32_t unlocked = mask;
     size_t tx_log_before = h.tx_stamp_log().size();
+    uint64_t frames_due_ps = release_ps;
     while (unlocked != 0 && h.now_ps() - release_ps < 2 * LOCK_TIME_NS * 1000) {
-      ptp_to_cpu(h, port, true, 72);
-      h.inject(two_step_control(1u << tx_port, EXPRESS_CLASS, tag++),
-               ethernet(PTP_GROUP, CPU_STATION, ETHERTYPE_PTP, 72));
-      h.run_ns(4000);
+      if (h.now_ps() >= frames_due_ps) {
+        ptp_to_cpu(h, port, true, 72);
+        h.inject(two_step_control(1u << tx_port, EXPRESS_CLASS, tag++),
+                 ethernet(PTP_GROUP, CPU_STATION, ETHERTYPE_PTP, 72));
+        frames_due_ps += 4000 * 1000;
+      }
+      h.run_ns(200);
       uint64_t poll_fs = h.now_fs();
       unlocked = ~h.read(time_address(time_reg::STATUS)) & mask;
       if (unlocked & (1u << (time_reg::STATUS_RX_LOCKED_SHIFT + port))) rx_unlocked_fs = poll_fs;
@@ -816,17 +822,6 @@ bool test_time_resets(Harness& h) {
       if (before_lock && !check.flagged) {
         h.error("receive stamp of frame " + hex(check.id) + " taken while TIME_STATUS showed its "
                 "domain unlocked is not flagged UNCERTAIN");
-      }
-      if (check.id != unlocked_id) continue;
-      double after_ns = (static_cast<double>(check.smd_fs) - static_cast<double>(release_fs)) / 1e6;
-      ++unlocked_seen;
-      if (!check.flagged && after_ns < UNLOCKED_NS) {
-        char text[160];
-        std::snprintf(text, sizeof text,
-                      "stamp of a frame whose SMD came %.1f ns after the release of its domain's "
-                      "reset is not flagged UNCERTAIN (%.3f ns off)",
-                      after_ns, check.error_ns);
-        h.error(text);
       }
     }
     rx_side.input_uncertain = false;
@@ -932,9 +927,8 @@ bool test_time_resets(Harness& h) {
   if (!h.two_step_expected().empty()) h.error("two-step frames left without an entry after the core reset");
 
   print_stamps("time resets", h);
-  std::printf("time resets: %u stamps taken while their domain read unlocked, %u of %u frames "
-              "stamped right after a receive reset reached the CPU\n",
-              unlocked_checked, unlocked_seen, ports);
+  std::printf("time resets: %u stamps taken while their domain read unlocked\n",
+              unlocked_checked);
   if (unlocked_checked == 0) h.error("no stamp was taken while a domain was unlocked");
   std::printf("time resets: worst lock time %.1f us after a domain reset, %.1f us after the core reset "
               "(limit %.1f us)\n",
