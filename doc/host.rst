@@ -10,7 +10,8 @@ specification, section Register map, under Host window. This note covers the des
 .. code-block:: text
 
    s_axil_* --> kt_host_axil --req/ack--> host window (kt_host_regs)
-                     |                     port p windows, classifier, FDB, buffer, scheduler
+                     |                     port p windows, classifier, FDB, buffer, scheduler,
+                     |                     time
                      +--> apply pulse from kt_host_regs to every window
 
    cpu_stream cells --> kt_host_cpu_out --> m_axis_cpu_*
@@ -30,7 +31,7 @@ specification, section Register map, under Host window. This note covers the des
    * - ``kt_host_counter``
      - 64-bit counter with a registered carry between its words
    * - ``kt_host_cpu_out``
-     - CPU stream cells to metadata beat and frame beats
+     - CPU stream cells to metadata beats and frame beats
    * - ``kt_host_cpu_in``
      - Control beat and frame beats to injection words, padding and frame checks
 
@@ -139,7 +140,7 @@ never paired with a stale high word. Carries are rare, at most one per 2^32 coun
 taken and before the write ack. Units copy their shadow registers at that pulse.
 
 Interrupt status is set by the events of the units and the CPU port, and by the rising edge
-of ``bm_init_done``. The set wins over a clearing write in the same cycle, so no event is
+of ``bm_init_done``. The time window's four events set bits 23:20. The set wins over a clearing write in the same cycle, so no event is
 lost. ``irq`` is a register, so it follows the status and enables by one cycle and never
 glitches.
 
@@ -147,16 +148,20 @@ CPU port to the CPU
 -------------------
 
 ``kt_host_cpu_out`` is a credit sink with four cell slots, matching ``TX_CELL_CREDITS``.
-Cells go into a ``kt_ram_1r1w`` of four 512-bit entries (2,048 bits, kept in flops), and
-their side information into an entry queue of eight. Abort beats take an entry but no slot,
-and the queue has room for one abort after every cell. The head entry is popped when the
-current one finishes. Popping a cell reads its slot, whose read data register then holds
-the cell while its words go out, so the credit is returned at the pop.
+Cells go into a ``kt_ram_1r1w`` of four 576-bit entries (2,304 bits, kept in flops), each
+the cell and the ``meta`` word that came with it, and their side information into an entry
+queue of eight. Abort beats take an entry but no slot, and the queue has room for one abort
+after every cell. The head entry is popped when the current one finishes. Popping a cell
+reads its slot, whose read data register then holds the cell while its words go out, so the
+credit is returned at the pop.
 
-The beat source gives the metadata beat for a first cell and then one word of the cell per
-cycle, selected from the read data by the word index. An output register with the usual
-valid and ready handling drives ``m_axis_cpu``. A stalled output register holds the beat
-source, the entry queue fills, no credits return, and the buffer manager stops sending.
+The beat source gives two metadata beats for a first cell and then one word of the cell per
+cycle, selected from the read data by the word index. The first metadata beat is built from
+the entry's fields, and the second is the cell's ``meta`` word unchanged, which for a frame
+received on a port is its receive stamp. The ``meta`` words of later cells are stored but
+never sent. An output register with the usual valid and ready handling drives
+``m_axis_cpu``. A stalled output register holds the beat source, the entry queue fills, no
+credits return, and the buffer manager stops sending.
 
 Aborts are handled in order. Frames before the abort are sent whole. If the aborted frame
 has begun on the stream, a null beat (``tkeep`` zero, ``tlast`` set) ends it. Every frame
@@ -170,6 +175,11 @@ CPU port from the CPU
 kept in a register that drives ``cpu_inject.meta`` for the whole frame. Each data beat
 becomes one word on ``cpu_inject`` in the next cycle, with the disabled lanes zeroed. A
 running count of the stored octets finds runts, oversize frames and short frames.
+
+The control beat goes to ``cpu_inject.meta`` unchanged, reserved bits included. The
+classifier reads only its mask, class and ``LOOKUP`` bits. The buffer manager keeps the
+whole word with the frame, so each transmit port finds ``TWO_STEP`` and ``TAG`` with the
+frame's first cell.
 
 A short frame (14 to 59 octets) ends on a word that is filled with zeros to eight octets,
 and the pad state then emits zero words up to word 7, which carries 4 octets, so the stored
@@ -261,7 +271,7 @@ The checkers are bound to the submodules and listed only for simulation.
    * - ``kt_host_cpu_out_chk``
      - Cells held never exceed the credits, no credit without a cell, entry queue never
        overflows, no valid in reset or before initialization, beats held until taken, full ``tkeep`` before the last beat,
-       contiguous ``tkeep`` on the last, no frame ending on its metadata beat
+       contiguous ``tkeep`` on the last, no frame ending on one of its two metadata beats
    * - ``kt_host_cpu_in_chk``
      - No ready in reset or before initialization, start and end of frame in order, full
        words before the last, a good frame between 60 and 1,518 stored octets, a frame
@@ -276,9 +286,10 @@ two ports over AXI4-Lite and puts a responder model on every unit window. A resp
 answers its requests in order after a delay that the test sets, and keeps its own register
 words, from which every expected value is taken. A cell driver takes the place of the
 buffer manager on ``cpu_stream``. It keeps to the credits and queues the beats that each of
-its cells and aborts must give on ``m_axis_cpu``, so the expected beats, ``done`` pulses and
-counters come from the frames it sent. The host window is the real ``kt_host_regs``. Each
-test runs in its own process with the checkers bound.
+its cells and aborts must give on ``m_axis_cpu``, the second metadata beat being a word the
+driver gives each frame's first cell with noise on later cells, so the expected beats,
+``done`` pulses and counters come from the frames it sent. The host window is the real
+``kt_host_regs``. Each test runs in its own process with the checkers bound.
 
 .. list-table::
    :header-rows: 1
@@ -287,8 +298,8 @@ test runs in its own process with the checkers bound.
      - What it checks
    * - ``access``
      - Reads, full and strobed writes and reads back on every present window, at the
-       earliest answer and 700 cycles late, an undecoded offset, an absent port window, a
-       spare window and the host ``ID``
+       earliest answer and 700 cycles late, the time window included, an undecoded offset,
+       an absent port window, the spare window 0xE and the host ``ID``
    * - ``late``
      - Six accesses held past the time-out give SLVERR with zero data. Their answers, 1,300
        cycles after the request, land during the next access to the same window, while the
@@ -322,6 +333,9 @@ test runs in its own process with the checkers bound.
        stalls with ``tready`` raised 0 to 5 cycles later, and queued with a cut frame
        behind a stalled frame. Both ``done``
        pulses come, the abort's one cycle after the frame's, and the next frame is whole
+   * - ``irq_time``
+     - Each of the four events of the time window sets its bit of ``IRQ_STATUS`` (23:20),
+       raises ``irq`` only while its enable is set, and is cleared by writing 1
 
 The cell interface allows ``done`` in consecutive cycles, because the buffer manager
 registers each pulse before it merges it with its own. The checker once forbade it, which

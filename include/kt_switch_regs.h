@@ -8,6 +8,7 @@
 #define KT_WINDOW_FDB             0xA0000u
 #define KT_WINDOW_BM              0xB0000u
 #define KT_WINDOW_SCHED           0xC0000u
+#define KT_WINDOW_TIME            0xD0000u
 
 /* AXI4-LITE RESPONSES */
 #define KT_RESP_OKAY              0x0u
@@ -63,13 +64,15 @@
 #define KT_HOST_IRQ_CPU_RX_ABORT          0x00020000u
 #define KT_HOST_IRQ_CPU_TX_ERROR          0x00040000u
 #define KT_HOST_IRQ_INIT_DONE             0x00080000u
+#define KT_HOST_IRQ_TIME_SHIFT            20
+#define KT_HOST_IRQ_TIME_MASK             0x00F00000u
 
 /* IRQ_PORT_STATUS and IRQ_PORT_ENABLE fields */
 #define KT_HOST_IRQ_PORT_SHIFT(p)         (4u * (unsigned)(p))
 #define KT_HOST_IRQ_PORT_MASK(p)          (0xFu << KT_HOST_IRQ_PORT_SHIFT(p))
 
 /* CPU PORT BEATS */
-/* Metadata beat to the CPU, 64 bits */
+/* First metadata beat to the CPU, 64 bits. The second is the receive stamp. */
 #define KT_CPU_META_PORT_SHIFT            0
 #define KT_CPU_META_PORT_MASK             0x000000000000000FULL
 #define KT_CPU_META_REASON_SHIFT          8
@@ -85,6 +88,19 @@
 #define KT_CPU_CTRL_CLASS_SHIFT           16
 #define KT_CPU_CTRL_CLASS_MASK            0x0000000000070000ULL
 #define KT_CPU_CTRL_LOOKUP                0x0000000001000000ULL
+#define KT_CPU_CTRL_TWO_STEP              0x0000000002000000ULL
+#define KT_CPU_CTRL_TAG_SHIFT             32
+#define KT_CPU_CTRL_TAG_MASK              0x0000FFFF00000000ULL
+
+/* Stamp, 64 bits: the second metadata beat and the two-step stamp */
+#define KT_STAMP_FRAC_SHIFT               0
+#define KT_STAMP_FRAC_MASK                0x00000000000000FFULL
+#define KT_STAMP_NS_SHIFT                 8
+#define KT_STAMP_NS_MASK                  0x0000003FFFFFFF00ULL
+#define KT_STAMP_SEC_SHIFT                38
+#define KT_STAMP_SEC_MASK                 0x3FFFFFC000000000ULL
+#define KT_STAMP_UNCERTAIN                0x4000000000000000ULL
+#define KT_STAMP_VALID                    0x8000000000000000ULL
 
 /* Reason codes in the metadata beat */
 #define KT_REASON_FORWARD                 0x0u
@@ -288,5 +304,47 @@
 #define KT_SCHED_QUEUE_STATUS_WAITING     0x00000002u
 #define KT_SCHED_QUEUE_STATUS_HEAD_LEN_SHIFT 16
 #define KT_SCHED_QUEUE_STATUS_HEAD_LEN_MASK  0x07FF0000u
+
+/* TIME UNIT WINDOW */
+#define KT_TIME_CMD                       0x0000u
+#define KT_TIME_CMD_APPLY_INC             0x00000001u
+#define KT_TIME_CMD_APPLY_STEP            0x00000002u
+#define KT_TIME_CMD_CLEAR_OVERFLOW        0x00000004u
+#define KT_TIME_INC_NS                    0x0004u
+#define KT_TIME_INC_NS_MASK               0x000000FFu
+#define KT_TIME_INC_FRAC                  0x0008u
+#define KT_TIME_STEP_SEC                  0x000Cu
+#define KT_TIME_STEP_NS                   0x0010u
+#define KT_TIME_STEP_NS_MASK              0x3FFFFFFFu
+#define KT_TIME_NOW_FRAC                  0x0014u
+#define KT_TIME_NOW_NS                    0x0018u
+#define KT_TIME_NOW_NS_MASK               0x3FFFFFFFu
+#define KT_TIME_NOW_SEC_LO                0x001Cu
+#define KT_TIME_NOW_SEC_HI                0x0020u
+#define KT_TIME_NOW_SEC_HI_MASK           0x0000FFFFu
+#define KT_TIME_PPS_WIDTH                 0x0024u
+#define KT_TIME_STATUS                    0x0028u
+#define KT_TIME_STATUS_RX_LOCKED_SHIFT    0
+#define KT_TIME_STATUS_RX_LOCKED_MASK     0x000000FFu
+#define KT_TIME_STATUS_TX_LOCKED_SHIFT    16
+#define KT_TIME_STATUS_TX_LOCKED_MASK     0x00FF0000u
+#define KT_TIME_STATUS_STEP_REFUSED       0x80000000u
+#define KT_TIME_TWO_STEP_STATUS           0x002Cu
+#define KT_TIME_TWO_STEP_ENTRIES_MASK     0x0000001Fu
+#define KT_TIME_TWO_STEP_OVERFLOW         0x00000100u
+#define KT_TIME_TWO_STEP_DROPS            0x0030u
+#define KT_TIME_TWO_STEP_POP              0x0034u
+#define KT_TIME_TWO_STEP_POP_VALID        0x80000000u
+#define KT_TIME_TWO_STEP_POP_PORT_SHIFT   16
+#define KT_TIME_TWO_STEP_POP_PORT_MASK    0x000F0000u
+#define KT_TIME_TWO_STEP_POP_TAG_MASK     0x0000FFFFu
+#define KT_TIME_TWO_STEP_STAMP_LO         0x0038u
+#define KT_TIME_TWO_STEP_STAMP_HI         0x003Cu
+
+/* Time unit events, bit e of the IRQ_STATUS time field */
+#define KT_TIME_EVENT_TWO_STEP_READY      0x1u
+#define KT_TIME_EVENT_TWO_STEP_OVERFLOW   0x2u
+#define KT_TIME_EVENT_LOCK_LOST           0x4u
+#define KT_TIME_EVENT_PPS                 0x8u
 
 #endif /* KT_SWITCH_REGS_H */

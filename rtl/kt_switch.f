@@ -13,6 +13,8 @@ rtl/common/kt_async_fifo.sv
 rtl/common/kt_clock_gate.sv
 rtl/common/kt_ram_sp.sv
 rtl/common/kt_ram_1r1w.sv
+rtl/time/kt_time_local_pkg.sv
+rtl/time/kt_time_local.sv
 rtl/rx_mm/kt_rx_mm_pkg.sv
 rtl/rx_mm/kt_rx_mm_front.sv
 rtl/rx_mm/kt_rx_mm_reader.sv
@@ -75,4 +77,8 @@ rtl/host/kt_host_regs.sv
 rtl/host/kt_host_cpu_out.sv
 rtl/host/kt_host_cpu_in.sv
 rtl/host/kt_host.sv
+rtl/time/kt_time_clock.sv
+rtl/time/kt_time_two_step.sv
+rtl/time/kt_time_regs.sv
+rtl/time/kt_time.sv
 rtl/top/kt_switch.sv

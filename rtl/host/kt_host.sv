@@ -51,6 +51,7 @@ module kt_host
     kt_reg_if.host fdb_regs,
     kt_reg_if.host bm_regs,
     kt_reg_if.host sched_regs,
+    kt_reg_if.host time_regs,
 
     // CPU CONTEXT AND STREAM
     kt_frame_if.src cpu_inject,
@@ -146,6 +147,7 @@ module kt_host
       .fdb_events       (fdb_regs.events),
       .bm_events        (bm_regs.events),
       .sched_events     (sched_regs.events),
+      .time_events      (time_regs.events),
       .irq              (irq),
       .bm_init_done     (bm_init_done),
       .port_up          (port_up),
@@ -184,7 +186,7 @@ module kt_host
     assign window_ack_tag[window] = 1'b0;
   end
 
-  for (genvar window = int'(UNIT_SCHED) + 1; window < NUM_WINDOWS; window++) begin : gen_spare
+  for (genvar window = int'(UNIT_TIME) + 1; window < NUM_WINDOWS; window++) begin : gen_spare
     assign window_ack[window] = 1'b0;
     assign window_err[window] = 1'b0;
     assign window_rdata[window] = '0;
@@ -240,6 +242,18 @@ module kt_host
   assign window_rdata[UNIT_SCHED] = sched_regs.rdata;
   assign window_ack_tag[UNIT_SCHED] = sched_regs.ack_tag;
 
+  assign time_regs.req   = window_req[UNIT_TIME];
+  assign time_regs.we    = bus_we;
+  assign time_regs.addr  = bus_addr;
+  assign time_regs.wdata = bus_wdata;
+  assign time_regs.wstrb = bus_wstrb;
+  assign time_regs.tag   = bus_tag;
+  assign time_regs.apply = apply;
+  assign window_ack[UNIT_TIME]   = time_regs.ack;
+  assign window_err[UNIT_TIME]   = time_regs.err;
+  assign window_rdata[UNIT_TIME] = time_regs.rdata;
+  assign window_ack_tag[UNIT_TIME] = time_regs.ack_tag;
+
   // CPU PORT
   kt_host_cpu_out u_cpu_out (
       .core_clk         (core_clk),
@@ -254,6 +268,7 @@ module kt_host
       .cell_src_port    (cpu_stream.src_port),
       .cell_tclass      (cpu_stream.tclass),
       .cell_reason      (cpu_stream.reason),
+      .cell_meta        (cpu_stream.meta),
       .cell_data        (cpu_stream.data),
       .cell_credit      (cpu_stream.credit),
       .cell_done        (cpu_stream.done),

@@ -48,7 +48,7 @@ module kt_host_axil
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
-  // Windows that answer: host, present ports, classifier, database, buffer, scheduler.
+  // Windows that answer: host, present ports, classifier, database, buffer, scheduler, time.
   localparam logic [NUM_WINDOWS-1:0] PORT_WINDOWS =
       NUM_WINDOWS'(((1 << NUM_PORTS) - 1) << UNIT_PORT0);
   localparam logic [NUM_WINDOWS-1:0] WINDOW_MAP = PORT_WINDOWS
@@ -56,7 +56,8 @@ module kt_host_axil
       | (NUM_WINDOWS'(1) << UNIT_CLASSIFIER)
       | (NUM_WINDOWS'(1) << UNIT_FDB)
       | (NUM_WINDOWS'(1) << UNIT_BM)
-      | (NUM_WINDOWS'(1) << UNIT_SCHED);
+      | (NUM_WINDOWS'(1) << UNIT_SCHED)
+      | (NUM_WINDOWS'(1) << UNIT_TIME);
 
   typedef enum logic [2:0] {
     ST_IDLE,

@@ -1,4 +1,4 @@
-// CPU stream cells to the CPU as an AXI4-Stream of a metadata beat and the frame octets.
+// CPU stream cells to the CPU as an AXI4-Stream of two metadata beats and the frame octets.
 module kt_host_cpu_out
   import kt_pkg::*;
 (
@@ -16,6 +16,7 @@ module kt_host_cpu_out
     input  logic    [      PORT_W-1:0] cell_src_port,
     input  tclass_t                    cell_tclass,
     input  reason_e                    cell_reason,
+    input  logic    [      WORD_W-1:0] cell_meta,
     input  logic    [      CELL_W-1:0] cell_data,
     output logic                       cell_credit,
     output logic                       cell_done,
@@ -71,6 +72,7 @@ module kt_host_cpu_out
   logic   [      SLOT_W-1:0] slot_wr_q;
   logic   [      SLOT_W-1:0] slot_rd_q;
   logic   [      CELL_W-1:0] slot_data;
+  logic   [      WORD_W-1:0] slot_meta;
   logic                      slot_write;
   logic                      slot_read;
 
@@ -79,6 +81,7 @@ module kt_host_cpu_out
   entry_t                    current_q;
   logic   [WORD_INDEX_W-1:0] word_q;
   logic                      meta_pending_q;
+  logic                      meta_second_q;  // the stamp beat is next
   logic                      frame_open_q;
   logic   [       LEN_W-1:0] frame_len_q;
   logic   [WORD_INDEX_W-1:0] last_word;
@@ -153,21 +156,22 @@ module kt_host_cpu_out
 
   // CELL SLOTS
   // Aborts take no slot. The slot is read when its entry becomes current and the read data
-  // register then holds the cell, so the credit goes back at once.
+  // register then holds the cell, so the credit goes back at once. A slot keeps the meta word
+  // beside the data, although only a first cell's is sent.
   assign slot_write = cell_valid && !cell_abort;
   assign slot_read  = entry_pop && !entry_head.marker;
 
   kt_ram_1r1w #(
       .DEPTH(CELL_SLOTS),
-      .WIDTH(CELL_W)
+      .WIDTH(WORD_W + CELL_W)
   ) u_slots (
       .clk       (core_clk),
       .read      (slot_read),
       .read_addr (slot_rd_q),
-      .read_data (slot_data),
+      .read_data ({slot_meta, slot_data}),
       .write     (slot_write),
       .write_addr(slot_wr_q),
-      .write_data(cell_data)
+      .write_data({cell_meta, cell_data})
   );
 
   always_ff @(posedge core_clk) begin
@@ -207,6 +211,9 @@ module kt_host_cpu_out
         abort_finish = !frame_end_fire;
       end
       current_finish = abort_finish;
+    end else if (current_valid_q && meta_pending_q && meta_second_q) begin
+      beat_valid = out_free;
+      beat_data  = slot_meta;
     end else if (current_valid_q && meta_pending_q) begin
       beat_valid                                  = out_free;
       beat_data[META_PORT_LSB+:PORT_W]            = current_q.src_port;
@@ -234,16 +241,19 @@ module kt_host_cpu_out
       current_q       <= '0;
       word_q          <= '0;
       meta_pending_q  <= 1'b0;
+      meta_second_q   <= 1'b0;
     end else if (entry_pop || current_finish || beat_valid) begin
       if (entry_pop) begin
         current_valid_q <= 1'b1;
         current_q       <= entry_head;
         word_q          <= '0;
         meta_pending_q  <= entry_head.first && !entry_head.marker;
+        meta_second_q   <= 1'b0;
       end else if (current_finish) begin
         current_valid_q <= 1'b0;
       end else if (meta_pending_q) begin
-        meta_pending_q <= 1'b0;
+        meta_pending_q <= !meta_second_q;
+        meta_second_q  <= !meta_second_q;
       end else begin
         word_q <= word_q + WORD_INDEX_W'(1);
       end

@@ -21,8 +21,10 @@ module kt_host_cpu_out_chk
 
   localparam int unsigned HELD_W = 4;
 
+  localparam int unsigned META_BEATS = 2;
+
   logic [HELD_W-1:0] held_q;  // cells received and not yet credited
-  logic              in_frame_q;
+  logic [       1:0] beat_q;  // beats taken of the frame, up to the two metadata beats
 
   always_ff @(posedge core_clk) begin
     if (!core_rst_n) begin
@@ -34,9 +36,10 @@ module kt_host_cpu_out_chk
 
   always_ff @(posedge core_clk) begin
     if (!core_rst_n) begin
-      in_frame_q <= 1'b0;
+      beat_q <= '0;
     end else if (m_axis_cpu_tvalid && m_axis_cpu_tready) begin
-      in_frame_q <= !m_axis_cpu_tlast;
+      if (m_axis_cpu_tlast) beat_q <= '0;
+      else if (beat_q != 2'(META_BEATS)) beat_q <= beat_q + 2'd1;
     end
   end
 
@@ -77,8 +80,8 @@ module kt_host_cpu_out_chk
   else $error("last beat keeps octets that are not contiguous from lane 0");
 
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
-      m_axis_cpu_tvalid && m_axis_cpu_tlast |-> in_frame_q)
-  else $error("frame ends on its metadata beat");
+      m_axis_cpu_tvalid && m_axis_cpu_tlast |-> beat_q == 2'(META_BEATS))
+  else $error("frame ends on a metadata beat");
 
 endmodule
 

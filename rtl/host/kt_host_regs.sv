@@ -28,6 +28,7 @@ module kt_host_regs
     input  logic [          3:0]      fdb_events,
     input  logic [          3:0]      bm_events,
     input  logic [          3:0]      sched_events,
+    input  logic [          3:0]      time_events,
     output logic                      irq,
 
     // STATUS
@@ -69,7 +70,8 @@ module kt_host_regs
   localparam int unsigned IRQ_CPU_RX_ABORT = 17;
   localparam int unsigned IRQ_CPU_TX_ERROR = 18;
   localparam int unsigned IRQ_INIT_DONE = 19;
-  localparam int unsigned IRQ_W = 20;
+  localparam int unsigned IRQ_TIME = 20;
+  localparam int unsigned IRQ_W = 24;
   localparam int unsigned PORT_IRQ_W = 4 * NUM_PORTS;
 
   // Counters
@@ -288,6 +290,7 @@ module kt_host_regs
     irq_set[IRQ_CPU_RX_ABORT]  = to_cpu_abort;
     irq_set[IRQ_CPU_TX_ERROR]  = from_cpu_error;
     irq_set[IRQ_INIT_DONE]     = bm_init_done && !init_done_q;
+    irq_set[IRQ_TIME+:4]       = time_events;
   end
 
   assign irq_clear  = (write && addr == ADDR_IRQ_STATUS) ?

@@ -55,7 +55,8 @@ module kt_switch
     input  logic [ 7:0] s_axis_cpu_tkeep,
     input  logic        s_axis_cpu_tlast,
 
-    output logic irq
+    output logic irq,
+    output logic pps
 );
 
   localparam int unsigned NUM_CONTEXTS = 2 * NUM_PORTS + 1;
@@ -88,13 +89,18 @@ module kt_switch
   kt_reg_if fdb_regs ();
   kt_reg_if bm_regs ();
   kt_reg_if sched_regs ();
+  kt_reg_if time_regs ();
   kt_decision_if decision ();
   kt_fdb_if fdb_lookup ();
   kt_sched_if #(.NUM_PORTS(NUM_PORTS)) queue_state ();
+  kt_time_if time_bus ();
+  kt_two_step_if two_step[NUM_PORTS] ();
 
   logic                 bm_init_done;
   logic [NUM_PORTS-1:0] port_up;
   logic [NUM_PORTS-1:0] port_enabled;
+  logic [NUM_PORTS-1:0] rx_time_locked;
+  logic [NUM_PORTS-1:0] tx_time_locked;
 
   // PORTS
   for (genvar port = 0; port < NUM_PORTS; port++) begin : gen_port
@@ -109,7 +115,9 @@ module kt_switch
         .xgmii_rxc     (xgmii_rxc[port]),
         .express_out   (received_words[2*port]),
         .pmac_out      (received_words[2*port+1]),
-        .mm            (mm[port])
+        .mm            (mm[port]),
+        .time_bus      (time_bus),
+        .time_locked   (rx_time_locked[port])
     );
 
     // Runts stop here, so every frame start that reaches the classifier and the buffer
@@ -129,7 +137,8 @@ module kt_switch
     );
 
     kt_tx_mm #(
-        .PORT(port)
+        .PORT    (port),
+        .CPU_PORT(NUM_PORTS)
     ) u_tx_mm (
         .core_clk      (core_clk),
         .core_rst_n    (core_rst_n),
@@ -139,7 +148,10 @@ module kt_switch
         .xgmii_txc     (xgmii_txc[port]),
         .emac_in       (stream_cells[2*port]),
         .pmac_in       (stream_cells[2*port+1]),
-        .mm            (mm[port])
+        .mm            (mm[port]),
+        .time_bus      (time_bus),
+        .two_step      (two_step[port]),
+        .time_locked   (tx_time_locked[port])
     );
 
     kt_port_ctl #(
@@ -205,6 +217,20 @@ module kt_switch
       .port_up   (port_up)
   );
 
+  // TIME
+  kt_time #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_time (
+      .core_clk  (core_clk),
+      .core_rst_n(core_rst_n),
+      .regs      (time_regs),
+      .time_bus  (time_bus),
+      .two_step  (two_step),
+      .rx_locked (rx_time_locked),
+      .tx_locked (tx_time_locked),
+      .pps       (pps)
+  );
+
   // HOST
   kt_host #(
       .NUM_PORTS(NUM_PORTS),
@@ -247,6 +273,7 @@ module kt_switch
       .fdb_regs         (fdb_regs),
       .bm_regs          (bm_regs),
       .sched_regs       (sched_regs),
+      .time_regs        (time_regs),
       .cpu_inject       (context_words[CPU_CONTEXT]),
       .cpu_stream       (stream_cells[CPU_CONTEXT]),
       .bm_init_done     (bm_init_done),

@@ -23,6 +23,7 @@ module kt_host_tb #(
   localparam int unsigned WINDOW_FDB = int'(kt_pkg::UNIT_FDB);
   localparam int unsigned WINDOW_BM = int'(kt_pkg::UNIT_BM);
   localparam int unsigned WINDOW_SCHED = int'(kt_pkg::UNIT_SCHED);
+  localparam int unsigned WINDOW_TIME = int'(kt_pkg::UNIT_TIME);
 
   // CLOCK AND RESET
   logic   core_clk = 1'b0;
@@ -70,6 +71,7 @@ module kt_host_tb #(
   kt_reg_if fdb_regs ();
   kt_reg_if bm_regs ();
   kt_reg_if sched_regs ();
+  kt_reg_if time_regs ();
   kt_frame_if cpu_inject ();
   kt_cell_if cpu_stream ();
 
@@ -140,6 +142,7 @@ module kt_host_tb #(
       .fdb_regs         (fdb_regs),
       .bm_regs          (bm_regs),
       .sched_regs       (sched_regs),
+      .time_regs        (time_regs),
       .cpu_inject       (cpu_inject),
       .cpu_stream       (cpu_stream),
       .bm_init_done     (1'b1),
@@ -193,6 +196,15 @@ module kt_host_tb #(
       .core_rst_n(core_rst_n),
       .cycle     (cycle),
       .regs      (sched_regs)
+  );
+
+  kt_host_tb_responder #(
+      .WINDOW(WINDOW_TIME)
+  ) u_time (
+      .core_clk  (core_clk),
+      .core_rst_n(core_rst_n),
+      .cycle     (cycle),
+      .regs      (time_regs)
   );
 
   // CHECKS
@@ -343,6 +355,7 @@ module kt_host_tb #(
     windows.push_back(WINDOW_FDB);
     windows.push_back(WINDOW_BM);
     windows.push_back(WINDOW_SCHED);
+    windows.push_back(WINDOW_TIME);
     return windows[index%windows.size()];
   endfunction
 
@@ -352,7 +365,7 @@ module kt_host_tb #(
     logic [31:0] data;
     logic [1:0] resp;
     int unsigned window;
-    for (int index = 0; index < int'(NUM_PORTS) + 4; index++) begin
+    for (int index = 0; index < int'(NUM_PORTS) + 5; index++) begin
       window = present_window(index);
       read_check(window, 3, $sformatf("window %0d read", window));
       axil_write(address(window, 4 * 5), 32'hA5A5_0000 + 32'(window), 4'b1111, resp);
@@ -373,7 +386,7 @@ module kt_host_tb #(
     expect_value("host ID", data, ID_VALUE);
     axil_read(address(WINDOW_PORT0 + NUM_PORTS, 0), data, resp);
     expect_value("absent port window", 32'(resp), 32'(RESP_SLVERR));
-    axil_write(address(WINDOW_SCHED + 1, 0), 32'd1, 4'b1111, resp);
+    axil_write(address(WINDOW_TIME + 1, 0), 32'd1, 4'b1111, resp);
     expect_value("spare window", 32'(resp), 32'(RESP_SLVERR));
     check_late_count(0);
   endtask
@@ -704,6 +717,11 @@ module kt_host_tb #(
     return meta;
   endfunction
 
+  // Second metadata beat, the frame's meta word on its first cell.
+  function automatic logic [WORD_W-1:0] frame_stamp(int unsigned frame);
+    return {32'(frame) * 32'h2545_F491, ~32'(frame * 977)};
+  endfunction
+
   function automatic int unsigned frame_cells(int unsigned octets);
     return (octets + CELL_BYTES - 1) / CELL_BYTES;
   endfunction
@@ -725,7 +743,10 @@ module kt_host_tb #(
     meta = frame_meta(frame, octets);
 
     // Expected beats
-    if (index == 0) out_expected.push_back('{meta, '1, 1'b0, frame});
+    if (index == 0) begin
+      out_expected.push_back('{meta, '1, 1'b0, frame});
+      out_expected.push_back('{frame_stamp(frame), '1, 1'b0, frame});
+    end
     for (int unsigned word = 0; word < words; word++) begin
       out_beat_t beat;
       int unsigned left;
@@ -748,6 +769,7 @@ module kt_host_tb #(
     cell_src_port  <= meta[0+:PORT_W];
     cell_tclass    <= meta[18:16];
     cell_reason    <= reason_e'(meta[11:8]);
+    cell_meta      <= (index == 0) ? frame_stamp(frame) : {$urandom, $urandom};
     cell_data      <= data;
     @(posedge core_clk);
     cell_valid <= 1'b0;
@@ -782,6 +804,7 @@ module kt_host_tb #(
     cell_last      <= 1'b0;
     cell_bytes     <= '0;
     cell_frame_len <= '0;
+    cell_meta      <= {$urandom, $urandom};
     cell_data      <= '0;
     @(posedge core_clk);
     cell_valid <= 1'b0;
@@ -1027,6 +1050,44 @@ module kt_host_tb #(
              stream_aborts, meets);
   endtask
 
+  // TIME UNIT EVENTS
+  // Each event of the time window sets its IRQ_STATUS bit, raises irq only while enabled,
+  // and is cleared by writing 1.
+  localparam int unsigned HOST_IRQ_ENABLE = 'h0024;
+  localparam int unsigned IRQ_TIME = 20;
+
+  task automatic test_irq_time();
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    for (int unsigned bit_index = 0; bit_index < 4; bit_index++) begin
+      string what;
+      what = $sformatf("time event %0d", bit_index);
+      axil_read(address(WINDOW_HOST, HOST_IRQ_STATUS), data, resp);
+      expect_value({what, ": status before"}, 32'(data[IRQ_TIME+:4]), 0);
+
+      window_events[WINDOW_TIME] = 4'(1 << bit_index);
+      repeat (2) @(posedge core_clk);
+      window_events[WINDOW_TIME] = '0;
+      repeat (4) @(posedge core_clk);
+      axil_read(address(WINDOW_HOST, HOST_IRQ_STATUS), data, resp);
+      expect_value({what, ": status"}, 32'(data[IRQ_TIME+:4]), 32'(1 << bit_index));
+      expect_value({what, ": irq while disabled"}, 32'(irq), 0);
+
+      axil_write(address(WINDOW_HOST, HOST_IRQ_ENABLE), 32'(1 << (IRQ_TIME + bit_index)),
+                 4'b1111, resp);
+      repeat (2) @(posedge core_clk);
+      expect_value({what, ": irq while enabled"}, 32'(irq), 1);
+
+      axil_write(address(WINDOW_HOST, HOST_IRQ_STATUS), 32'(1 << (IRQ_TIME + bit_index)),
+                 4'b1111, resp);
+      repeat (2) @(posedge core_clk);
+      expect_value({what, ": irq after clear"}, 32'(irq), 0);
+      axil_read(address(WINDOW_HOST, HOST_IRQ_STATUS), data, resp);
+      expect_value({what, ": status after clear"}, 32'(data[IRQ_TIME+:4]), 0);
+      axil_write(address(WINDOW_HOST, HOST_IRQ_ENABLE), 32'd0, 4'b1111, resp);
+    end
+  endtask
+
   // SEQUENCE
   string test_name;
 
@@ -1044,6 +1105,7 @@ module kt_host_tb #(
       "cpu_pace": test_cpu_pace();
       "cpu_abort": test_cpu_abort();
       "cpu_abort_meet": test_cpu_abort_meet();
+      "irq_time": test_irq_time();
       default: fail({"unknown test ", test_name});
     endcase
 

@@ -75,6 +75,8 @@ module kt_host_tb_responder
     window_next_due[WINDOW] = (pending.size() != 0) ? pending[0].due : 0;
   end
 
-  assign regs.events = '0;
+  always @(posedge core_clk) begin
+    regs.events <= core_rst_n ? window_events[WINDOW] : '0;
+  end
 
 endmodule

@@ -1,12 +1,12 @@
 # Host testbench: AXI4-Lite against register bus responders, late answers and resets, the
-# start spacing of the CPU port and aborts on the CPU stream.
+# start spacing of the CPU port, aborts on the CPU stream and the time unit's interrupts.
 
 HOST_TB_DIR := $(BUILD)/vhost
 HOST_TB_RTL = $(shell cat rtl/host/kt_host.f)
 HOST_TB_CHK = $(wildcard rtl/host/*_chk.sv)
 HOST_TB_SOURCES := dv/tb/host/kt_host_tb_pkg.sv dv/tb/host/kt_host_tb_responder.sv \
 	dv/tb/host/kt_host_tb.sv
-HOST_TB_TESTS := access late reset cpu_pace cpu_abort cpu_abort_meet
+HOST_TB_TESTS := access late reset cpu_pace cpu_abort cpu_abort_meet irq_time
 
 # Tests that fail on the current design, named in the host note's testbench section. They
 # still run, and their failure is reported without failing the target.

@@ -236,6 +236,7 @@ class AxisSink {
  public:
   struct Received {
     uint64_t metadata = 0;
+    uint64_t stamp = 0;  // second metadata beat
     std::vector<uint8_t> octets;
     bool keep_error = false;  // a beat other than the last was not full
     bool aborted = false;     // ended by a beat with tkeep zero
@@ -259,9 +260,15 @@ class AxisSink {
     uint64_t data = top_->m_axis_cpu_tdata;
     uint8_t keep = top_->m_axis_cpu_tkeep;
     bool last = top_->m_axis_cpu_tlast;
-    if (!in_frame_) {
-      current_ = Received{};
-      current_.metadata = data;
+    if (!in_frame_ || meta_beats_ < 2) {
+      if (!in_frame_) {
+        current_ = Received{};
+        current_.metadata = data;
+        meta_beats_ = 1;
+      } else {
+        current_.stamp = data;
+        meta_beats_ = 2;
+      }
       in_frame_ = !last;
       if (last) {
         current_.keep_error = true;
@@ -293,6 +300,7 @@ class AxisSink {
   std::mt19937 random_;
   unsigned backpressure_ = 0;
   bool in_frame_ = false;
+  unsigned meta_beats_ = 0;  // metadata beats taken of the current frame
   Received current_;
   std::deque<Received> frames_;
 };

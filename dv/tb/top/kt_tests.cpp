@@ -986,8 +986,9 @@ bool test_registers(Harness& h) {
          h.options().num_cells & 0xFFFF);
 
   // Addresses that nothing decodes answer SLVERR, reads and writes alike
-  const uint32_t undecoded[] = {KT_WINDOW_PORT(h.ports()), 0xD0000u, 0xF0004u,
-                                KT_WINDOW_HOST + 0x0FFCu, KT_WINDOW_SCHED + 0x0FFCu};
+  const uint32_t undecoded[] = {KT_WINDOW_PORT(h.ports()), 0xE0000u, 0xF0004u,
+                                KT_WINDOW_HOST + 0x0FFCu, KT_WINDOW_SCHED + 0x0FFCu,
+                                KT_WINDOW_TIME + 0x0FFCu};
   for (uint32_t address : undecoded) {
     unsigned response = 0;
     h.read(address, &response);
@@ -2952,9 +2953,9 @@ bool test_host_registers(Harness& h) {
 
   // Enables: every listed bit is read-write, the rest read zero
   h.write(host + KT_HOST_IRQ_ENABLE, 0xFFFFFFFFu);
-  expect_value(h, "IRQ_ENABLE mask", h.read(host + KT_HOST_IRQ_ENABLE), 0x000FFFFFu);
+  expect_value(h, "IRQ_ENABLE mask", h.read(host + KT_HOST_IRQ_ENABLE), 0x00FFFFFFu);
   h.write(host + KT_HOST_IRQ_ENABLE, 0x12345678u, 0x1);
-  expect_value(h, "IRQ_ENABLE one octet", h.read(host + KT_HOST_IRQ_ENABLE), 0x000FFF78u);
+  expect_value(h, "IRQ_ENABLE one octet", h.read(host + KT_HOST_IRQ_ENABLE), 0x00FFFF78u);
   h.write(host + KT_HOST_IRQ_ENABLE, 0);
 
   // INIT_DONE is set once, write 1 clears it, and a write of 0 leaves it
