@@ -33,8 +33,8 @@ module kt_bm_writer
     input  logic       [CELL_ID_W-1:0] list_cell,         // allocated cell, a cycle later
 
     // META WORD TO THE FIRST CELL, ADDRESSED BY list_cell
-    output logic                       meta_write,
-    output logic       [   WORD_W-1:0] meta_data,
+    output logic              meta_write,
+    output logic [WORD_W-1:0] meta_data,
 
     // DECISION, ADMISSION ALREADY APPLIED
     input  logic       dec_valid,
