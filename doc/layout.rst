@@ -213,7 +213,7 @@ The fixes belong in the RTL, and no clock or budget was relaxed for them.
      - met
      - proved
    * - ``kt_fdb_engine``
-     - b425edb
+     - cbf5b1e
      - met
      - proved
    * - ``kt_fdb_learn_queue``
@@ -507,27 +507,27 @@ with ``BUILD=build/fdb``.
    * - Run time of placement and routing (min)
      - 5
 
-.. list-table:: Database engine (``make pnr-kt_fdb_engine``, commit b425edb)
+.. list-table:: Database engine (``make pnr-kt_fdb_engine``, commit cbf5b1e)
    :header-rows: 1
 
    * - Figure
      - Value
    * - Cells
-     - 27,652
+     - 28,009
    * - Macros
      - 0
    * - Area (um2)
-     - 3,463
+     - 3,495
    * - Utilization (%)
-     - 36.2
+     - 36.5
    * - Worst setup slack, ``core_clk``, slow corner (ps)
-     - 603
+     - 613
    * - Worst hold slack, ``core_clk``, slow corner (ps)
-     - 49
+     - 61
    * - Worst setup slack, ``core_clk``, fast corner (ps)
-     - 973
+     - 977
    * - Worst hold slack, ``core_clk``, fast corner (ps)
-     - 16
+     - 18
    * - Router DRC violations
      - 0
    * - Unrouted nets
@@ -535,7 +535,7 @@ with ``BUILD=build/fdb``.
    * - Equivalence of the routed netlist
      - proved (exit 0)
    * - Run time of placement and routing (min)
-     - 6
+     - 2
 
 .. list-table:: Database learn queue (``make pnr-kt_fdb_learn_queue``, commit 4e767e9)
    :header-rows: 1
