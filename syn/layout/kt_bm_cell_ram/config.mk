@@ -15,11 +15,12 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# The macros are placed by hand, each with its pins facing a channel of its own. At 25 %
+# The macros are placed by hand, the two halves of each bank facing a wide channel. At 25 %
 # with the macros placed by the flow, the die was some 600 um wide and the clock tree
-# reached its registers 470 to 910 ps late, which no port budget can take.
+# reached its registers 470 to 910 ps late, which no port budget can take. At 40 % the
+# channels between single columns were too narrow for global routing.
 export MACRO_PLACEMENT_TCL = $(DESIGN_DIR)/macros.tcl
-export CORE_UTILIZATION = 40
+export CORE_UTILIZATION = 35
 export PLACE_DENSITY = 0.50
 
 # Reset inputs are timed once placement has built their trees.
