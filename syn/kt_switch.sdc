@@ -67,7 +67,7 @@ set core_out_min -40
 
 set core_inputs [get_ports -filter "direction == input" \
   {s_axil_* s_axis_cpu_* m_axis_cpu_* core_rst_n}]
-set core_outputs [get_ports -filter "direction == output" {s_axil_* s_axis_cpu_* m_axis_cpu_* irq}]
+set core_outputs [get_ports -filter "direction == output" {s_axil_* s_axis_cpu_* m_axis_cpu_* irq pps}]
 set_input_delay -max $core_in_max -clock core_clk $core_inputs
 set_input_delay -min $core_in_min -clock core_clk $core_inputs
 set_output_delay -max $core_out_max -clock core_clk $core_outputs
