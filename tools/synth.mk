@@ -4,7 +4,7 @@ SYNTH_DIR := $(BUILD)/syn
 SYNTH_FILELIST := rtl/kt_switch.f
 SYNTH_SDC := syn/kt_switch.sdc
 SYNTH_PARAMS := NUM_PORTS=6 NUM_CELLS=16384
-SYNTH_UNITS := kt_rx_mm kt_tx_mm kt_port_ctl kt_classifier kt_fdb kt_bm kt_egress_sched kt_host
+SYNTH_UNITS := kt_rx_mm kt_tx_mm kt_port_ctl kt_classifier kt_fdb kt_bm kt_egress_sched kt_host kt_time
 SYNTH_THREADS ?= $(JOBS)
 SYNTH_EFFORT ?= 2
 
