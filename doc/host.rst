@@ -342,10 +342,11 @@ registers each pulse before it merges it with its own. The checker once forbade 
 ``cpu_abort_meet`` showed to contradict the rule under Requests that meet, so that
 assertion was removed.
 
-Synthesized alone for ASAP7 at the slow corner, with 500 ps of input and output delay,
-the unit has 12,356 cells, 3,944 of them flops, and meets the 2,778 ps clock with 137 ps to
+Synthesized alone for ASAP7 at the slow corner, with 500 ps of input and output delay, the
+unit has 12,356 cells, 3,944 of them flops, and meets the 2,778 ps clock with 137 ps to
 spare by the synthesis estimate. No layout has been run. The longest path is the reset
-fanout to the entry queue.
+fanout to the entry queue. These figures were taken before the second metadata beat, the
+wider cell slots and the time window were added, and have not been measured again.
 
 Limits
 ------
