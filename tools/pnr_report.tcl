@@ -25,7 +25,8 @@ set_propagated_clock [all_clocks]
 read_spef $results/6_final.spef
 
 # TIMING
-# Worst slack of each corner, check and clock at the capturing end, and of the pointer bounds.
+# Worst slack of each corner, check and clock at the capturing end, and of the pointer and
+# mark bounds.
 proc worst {corner delay args} {
   set paths [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1 \
     -sort_by_slack {*}$args]
@@ -49,6 +50,10 @@ foreach corner {WC BC} {
   set synchronizers [get_cells -quiet -hierarchical *pointer_sync.stage_q*]
   if {[llength $pointers] > 0 && [llength $synchronizers] > 0} {
     puts $out "pointer $corner [worst $corner max -from $pointers -to $synchronizers]"
+  }
+  set marks [get_ports -quiet -filter "direction == input" {time_bus_mark[*]}]
+  if {[llength $marks] > 0} {
+    puts $out "mark $corner [worst $corner max -from $marks]"
   }
 }
 set unconstrained [find_timing_paths -path_delay max -unconstrained -group_path_count 100000]
