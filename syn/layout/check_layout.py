@@ -22,7 +22,7 @@ def main():
         kind = words[0]
         if kind in ("setup", "hold") and len(words) >= 4:
             slacks[(kind, words[1], words[2])] = words[3:]
-        elif kind == "pointer" and len(words) >= 3:
+        elif kind in ("pointer", "mark") and len(words) >= 3:
             slacks[(kind, words[1], "")] = words[2:]
         elif kind in ("cells", "macros", "area", "utilization", "unrouted", "wiring_faults", "drc",
                       "unconstrained", "minutes", "equivalence") and len(words) >= 2:
@@ -53,6 +53,12 @@ def main():
                 faults.append(f"no Gray pointer bound at {corner}")
             elif float(figure[0]) < 0:
                 faults.append(f"Gray pointer bound misses at {corner}: {figure[0]} ps "
+                              f"from {figure[1]} to {figure[2]}")
+            figure = slacks.get(("mark", corner, ""))
+            if figure is None or figure[0] == "none":
+                faults.append(f"no mark bound at {corner}")
+            elif float(figure[0]) < 0:
+                faults.append(f"mark bound misses at {corner}: {figure[0]} ps "
                               f"from {figure[1]} to {figure[2]}")
 
     # ROUTING

@@ -17,12 +17,17 @@ set_clock_uncertainty -hold 10 [all_clocks]
 # a path that runs straight through a unit from input to output has no time left.
 set unit_max [expr {0.5 * $core_period}]
 set unit_min 40
-set core_inputs [get_ports -filter "direction == input" {express_out_* pmac_out_* mm_*}]
-set core_outputs [get_ports -filter "direction == output" {express_out_* pmac_out_* mm_*}]
+set core_inputs [get_ports -filter "direction == input" {express_out_* pmac_out_* mm_* time_bus_now* time_bus_step time_bus_mark_toggle}]
+set core_outputs [get_ports -filter "direction == output" {express_out_* pmac_out_* mm_* time_locked}]
 set_input_delay -max $unit_max -clock core_clk $core_inputs
 set_input_delay -min $unit_min -clock core_clk $core_inputs
 set_output_delay -max $unit_max -clock core_clk $core_outputs
 set_output_delay -min -$unit_min -clock core_clk $core_outputs
+
+# The mark of the time bus feeds only the local time, so it takes no input delay and is
+# bounded as a crossing below.
+set mark_inputs [get_ports {time_bus_mark[*]}]
+set_input_delay 0 -clock core_clk $mark_inputs
 
 # Ports of the switch keep the budgets of the top constraints.
 set_input_delay -max 830 -clock core_clk [get_ports core_rst_n]
@@ -54,7 +59,7 @@ proc cut_crossing {from to inputs} {
   set_false_path -from $inputs -to [get_clocks $to]
 }
 
-cut_crossing core_clk xgmii_rx_clk [get_ports -filter "direction == input" {core_rst_n express_out_* pmac_out_* mm_*}]
+cut_crossing core_clk xgmii_rx_clk [get_ports -filter "direction == input" {core_rst_n express_out_* pmac_out_* mm_* time_bus_now* time_bus_step time_bus_mark_toggle}]
 cut_crossing xgmii_rx_clk core_clk $xgmii_inputs
 
 # Each bit of a Gray pointer must reach the first synchronizer flop within 2,000 ps, less
@@ -65,6 +70,13 @@ foreach {from to} {core_clk xgmii_rx_clk xgmii_rx_clk core_clk} {
   set_max_delay 2000 -ignore_clock_latency -from $pointers -to [get_clocks $to]
   set_false_path -hold -from $pointers -to [get_clocks $to]
 }
+
+# The mark is bundled data. It is held for 97 core cycles, and the local time reads it only
+# after its toggle has passed a two-flop synchronizer, at least two XGMII cycles later.
+# Each mark bit must therefore settle within 2,000 ps of the port, less than the 2,778 ps
+# core period, and its hold check is cut like that of the pointers.
+set_max_delay 2000 -ignore_clock_latency -from $mark_inputs -to [get_clocks xgmii_rx_clk]
+set_false_path -hold -from $mark_inputs -to [get_clocks xgmii_rx_clk]
 
 # EXCEPTIONS
 # The resets are untimed until the layout builds their trees, as in the top constraints.
