@@ -1,8 +1,8 @@
 # Sources and sizes of each layout. A layout wraps its unit in flat ports
 # (flat_ports.py) and is named after the unit.
 
-LAYOUT_UNITS = kt_tx_mm kt_port_ctl kt_egress_sched kt_host kt_rx_mm kt_classifier \
-	$(LAYOUT_FDB_BLOCKS) $(LAYOUT_BM_BLOCKS)
+LAYOUT_UNITS = kt_tx_mm kt_port_ctl kt_egress_sched kt_host kt_rx_mm kt_classifier kt_time \
+	kt_rx_mm_runt_filter $(LAYOUT_FDB_BLOCKS) $(LAYOUT_BM_BLOCKS)
 
 LAYOUT_FILES_kt_tx_mm := rtl/tx_mm/kt_tx_mm.f
 LAYOUT_SOURCE_kt_tx_mm := rtl/tx_mm/kt_tx_mm.sv
@@ -28,6 +28,14 @@ LAYOUT_FILES_kt_classifier := rtl/classifier/kt_classifier.f
 LAYOUT_SOURCE_kt_classifier := rtl/classifier/kt_classifier.sv
 LAYOUT_PARAMS_kt_classifier := NUM_PORTS=6
 
+LAYOUT_FILES_kt_time := rtl/time/kt_time.f
+LAYOUT_SOURCE_kt_time := rtl/time/kt_time.sv
+LAYOUT_PARAMS_kt_time := NUM_PORTS=6
+
+# The runt filter sits at the top, one per port context, and has no file list of its own.
+LAYOUT_FILES_kt_rx_mm_runt_filter := rtl/kt_switch.f
+LAYOUT_SOURCE_kt_rx_mm_runt_filter := rtl/rx_mm/kt_rx_mm_runt_filter.sv
+
 # The database has no size parameter and the buffer manager is too large even at its
 # smallest size, so both are laid out block by block. The buffer manager's blocks are
 # built for 4,096 cells, the smallest buffer of the specification, and its register
@@ -37,7 +45,7 @@ LAYOUT_PARAMS_kt_classifier := NUM_PORTS=6
 LAYOUT_FDB_BLOCKS := kt_fdb_engine kt_fdb_learn_queue kt_fdb_host kt_fdb_regs kt_fdb_way \
 	kt_fdb_stages
 LAYOUT_BM_BLOCKS := kt_bm_writer kt_bm_alloc kt_bm_cell_ram kt_bm_admit kt_bm_enqueue \
-	kt_bm_egress kt_bm_regs
+	kt_bm_egress kt_bm_regs kt_bm_meta_ram
 
 $(foreach block,$(LAYOUT_FDB_BLOCKS),$(eval LAYOUT_FILES_$(block) := rtl/fdb/kt_fdb.f))
 $(foreach block,$(LAYOUT_FDB_BLOCKS),$(eval LAYOUT_SOURCE_$(block) := rtl/fdb/$(block).sv))
@@ -49,6 +57,7 @@ $(foreach block,$(LAYOUT_BM_BLOCKS),$(eval LAYOUT_SOURCE_$(block) := rtl/bm/$(bl
 LAYOUT_PARAMS_kt_bm_writer := CELL_ID_W=12
 LAYOUT_PARAMS_kt_bm_alloc := NUM_CTX=13 NUM_CELLS=4096
 LAYOUT_PARAMS_kt_bm_cell_ram := NUM_CELLS=4096
+LAYOUT_PARAMS_kt_bm_meta_ram := NUM_CELLS=4096
 LAYOUT_PARAMS_kt_bm_admit := NUM_PORTS=6 NUM_DESC=4096
 LAYOUT_PARAMS_kt_bm_enqueue := NUM_PORTS=6 NUM_CELLS=4096
 LAYOUT_PARAMS_kt_bm_egress := NUM_PORTS=6 NUM_CELLS=4096 NUM_DESC=4096
@@ -59,6 +68,8 @@ LAYOUT_CLOCKS_kt_port_ctl := core_clk
 LAYOUT_CLOCKS_kt_egress_sched := core_clk
 LAYOUT_CLOCKS_kt_host := core_clk
 LAYOUT_CLOCKS_kt_classifier := core_clk
+LAYOUT_CLOCKS_kt_time := core_clk
+LAYOUT_CLOCKS_kt_rx_mm_runt_filter := core_clk
 $(foreach block,$(LAYOUT_FDB_BLOCKS) $(LAYOUT_BM_BLOCKS),$(eval LAYOUT_CLOCKS_$(block) := core_clk))
 
 # These are proved equal from their reset, held low for two cycles, as without it the
