@@ -534,6 +534,48 @@ void stamp_burst(Harness& h, unsigned round) {
   }
 }
 
+std::string domains(Harness& h, uint32_t bits) {
+  std::string text;
+  for (unsigned port = 0; port < h.ports(); ++port) {
+    if ((bits >> (time_reg::STATUS_RX_LOCKED_SHIFT + port)) & 1u) text += " rx" + std::to_string(port);
+    if ((bits >> (time_reg::STATUS_TX_LOCKED_SHIFT + port)) & 1u) text += " tx" + std::to_string(port);
+  }
+  return text;
+}
+
+// A step with the ports quiet until the next mark has reached every domain, then
+// a burst while the domains lock again. Returns the time from the step to the poll that
+// read every domain locked.
+uint64_t step_and_relock(Harness& h, unsigned* round, const std::string& what, int32_t seconds,
+                         uint32_t ns) {
+  h.write(KT_WINDOW_HOST + KT_HOST_IRQ_STATUS, time_reg::IRQ_LOCK_LOST);
+  uint64_t step_fs = h.now_fs();
+  step(h, seconds, ns);
+  uint64_t step_ps = h.now_ps();
+  h.allow_unlocked(step_fs + LOCK_TIME_NS * FS_PER_NS + STEP_QUIET_NS * FS_PER_NS);
+  h.run_ns(STEP_QUIET_NS);
+  stamp_burst(h, (*round)++);
+
+  uint32_t mask = all_locked(h);
+  uint32_t status = 0;
+  uint32_t late = 0;  // still unlocked at the lock time
+  while ((status & mask) != mask && h.now_ps() - step_ps < 2 * LOCK_TIME_NS * 1000) {
+    h.run_ns(200);
+    status = h.read(time_address(time_reg::STATUS));
+    if (h.now_ps() - step_ps <= LOCK_TIME_NS * 1000) late = mask & ~status;
+  }
+  uint64_t lock_ns = (h.now_ps() - step_ps) / 1000;
+  if (lock_ns > LOCK_TIME_NS) {
+    h.error(what + ": every domain locked only " + std::to_string(lock_ns) +
+            " ns after a step, unlocked at 40 us:" + domains(h, late));
+  }
+  if (!(regs::irq_status(h) & time_reg::IRQ_LOCK_LOST)) h.error(what + ": a step did not set LOCK_LOST");
+  h.drain(100000);
+  stamp_burst(h, (*round)++);
+  h.drain(100000);
+  return lock_ns;
+}
+
 }  // namespace
 
 bool test_time_rx_stamps(Harness& h) {
@@ -551,6 +593,8 @@ bool test_time_rx_stamps(Harness& h) {
     h.drain(100000);
   }
   StampStats nominal = h.rx_stamps();
+  unsigned round = 3;
+  uint64_t nominal_step_ns = step_and_relock(h, &round, "nominal clocks", 1, 500000000);
 
   // Every XGMII clock off by up to 100 ppm, both signs. No frame is sent while the loops
   // settle to the new rates, which the lock time bounds.
@@ -562,14 +606,13 @@ bool test_time_rx_stamps(Harness& h) {
   h.allow_unlocked(h.now_fs() + LOCK_TIME_NS * FS_PER_NS);
   h.run_ns(LOCK_TIME_NS);
   wait_locked(h, all_locked(h), LOCK_TIME_NS, "with offset clocks");
-  for (unsigned round = 3; round < 6; ++round) {
-    stamp_burst(h, round);
+  for (unsigned index = 0; index < 3; ++index) {
+    stamp_burst(h, round++);
     h.drain(100000);
   }
 
   // Rate adjustments of 100 ppm each way and back while frames flow
   const double rates[] = {100, 0, -100, 0};
-  unsigned round = 6;
   for (double rate : rates) {
     stamp_burst(h, round++);
     h.run_ns(1500);
@@ -579,27 +622,22 @@ bool test_time_rx_stamps(Harness& h) {
   }
   read_now(h);
 
-  // A step, with the ports quiet until the next mark has reached every domain
-  h.write(KT_WINDOW_HOST + KT_HOST_IRQ_STATUS, time_reg::IRQ_LOCK_LOST);
-  uint64_t step_fs = h.now_fs();
-  step(h, 1, 500000000);
-  uint64_t step_ps = h.now_ps();
-  h.allow_unlocked(step_fs + LOCK_TIME_NS * FS_PER_NS + STEP_QUIET_NS * FS_PER_NS);
-  h.run_ns(STEP_QUIET_NS);
-  stamp_burst(h, round++);
-  wait_locked(h, all_locked(h), 2 * LOCK_TIME_NS, "after a step");
-  uint64_t step_lock_ns = (h.now_ps() - step_ps) / 1000;
-  if (step_lock_ns > LOCK_TIME_NS) h.error("lock took " + std::to_string(step_lock_ns) + " ns after a step");
-  if (!(regs::irq_status(h) & time_reg::IRQ_LOCK_LOST)) h.error("a step of 1.5 s did not set LOCK_LOST");
-  h.drain(100000);
-  stamp_burst(h, round++);
-  h.drain(100000);
+  // Steps forward and back, each far beyond any capture limit
+  uint64_t offset_step_ns = 0;
+  const std::pair<int32_t, uint32_t> steps[] = {{1, 500000000}, {-3, 250000000}, {0, 750000000}};
+  for (const auto& offset : steps) {
+    offset_step_ns = std::max(offset_step_ns, step_and_relock(h, &round, "offset clocks", offset.first,
+                                                              offset.second));
+  }
 
   print_stamps("time rx stamps", h);
   std::printf("time rx stamps: nominal clocks %llu stamps, worst %.3f ns; every domain locked "
-              "%.1f us after a step of 1.5 s\n",
+              "%.1f us after a step of 1.5 s with nominal clocks, at most %.1f us after three with "
+              "offset clocks "
+              "(limit %.1f us)\n",
               static_cast<unsigned long long>(nominal.checked), nominal.worst_ns,
-              static_cast<double>(step_lock_ns) / 1000);
+              static_cast<double>(nominal_step_ns) / 1000, static_cast<double>(offset_step_ns) / 1000,
+              static_cast<double>(LOCK_TIME_NS) / 1000);
   const StampStats& rx = h.rx_stamps();
   if (rx.lanes[1][0] == 0 || rx.lanes[1][1] == 0 || rx.lanes[0][0] == 0 || rx.lanes[0][1] == 0) {
     h.error("not every kind of start (express and preemptable, /S/ in lane 0 and 4) was stamped");

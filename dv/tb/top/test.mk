@@ -22,8 +22,8 @@ TOP_TESTS := registers line_rate line_rate_preempt reassembly latency preempt_ed
 
 # Tests that fail on the current design, listed in the README's known issues. They still
 # run, and their failure is reported without failing the target.
-# time_*: the time unit is not in the design yet (no window at 0xD0000, no pps, no stamps)
-TOP_KNOWN_FAIL := time_registers time_pps time_rx_stamps time_two_step time_resets time_workload
+# time_rx_stamps: transmit domains whose clock is 100 ppm slow lock 50 to 64 us after a step
+TOP_KNOWN_FAIL := time_rx_stamps
 
 # More start states: every flop starts at random values drawn from the seed
 TOP_START_SEEDS := 2 3 4 5 6
