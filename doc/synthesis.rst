@@ -104,15 +104,22 @@ read so that the output holds like the array's.
      - ``fakeregfile_128x64``, 4 entries a word
      - 8 x 1
      - 32
-   * - FDB age bits, transmit cell slots, CPU frame slots
+   * - Frame meta words (``kt_bm``)
+     - 1R1W
+     - 1
+     - 16,384 x 64
+     - ``fakeregfile_128x64``
+     - 128 x 1
+     - 128
+   * - FDB age bits, transmit cell slots, CPU frame slots, two-step stamps
      - both
-     - 4, 96, 1
-     - 4,096 x 1, 4 x 64, 4 x 512
+     - 4, 96, 1, 1
+     - 4,096 x 1, 4 x 64, 4 x 576, 16 x 84
      - none, flops
      - 
      - 0
 
-That makes 144 single-port and 264 1R1W macros, 408 in all.
+That makes 144 single-port and 392 1R1W macros, 536 in all.
 
 The platform's simulation models of these macros do not match their Liberty pins (the
 register file model has one clock and no mask, and the RAM model ORs write data into the
@@ -200,10 +207,11 @@ input delays above, like any other input.
 Results
 -------
 
-``make synth`` builds the whole switch in 4 to 6 minutes on 8 threads (about 6 minutes of
-CPU) and peaks at 2.9 GB, well inside a machine of 8 cores and 24 GiB. The unit figures
-below come from one run of ``make synth`` with ``SYNTH_THREADS=4``, made after the fixes
-listed under "Open paths". Flops and macros are counted in the netlist, and a per-port
+``make synth`` builds the whole switch in 4 to 6 minutes on 8 threads. The unit figures
+below come from one run of ``make BUILD=build/relayout synth`` with ``SYNTH_THREADS=4`` on
+commit 67a10b4, with the time unit and the runt filters in place. It took 8 minutes on a
+shared machine (474 s of CPU) and peaked at 4.0 GB, well inside a machine of 8 cores and
+24 GiB. Flops and macros are counted in the netlist, and a per-port
 unit is summed over its six instances, with the slack of its worst instance. The slack is
 that of the synthesized netlist with ideal clocks and wires estimated by fan-out, before
 any repair in layout. Buffer trees for nets to more than four register or macro pins are
@@ -214,7 +222,7 @@ about 200 ps, and we take the per-endpoint slack as the figure to meet. Because 
 wire and clock tree delay that this view leaves out, every endpoint must keep at least
 150 ps here.
 
-.. list-table:: Default build at the slow corner (``make synth``)
+.. list-table:: Default build at the slow corner (``make BUILD=build/relayout synth``, commit 67a10b4)
    :header-rows: 1
 
    * - Unit
@@ -228,95 +236,107 @@ wire and clock tree delay that this view leaves out, every endpoint must keep at
      - Endpoints that miss
    * - ``kt_rx_mm``
      - 6
-     - 77,774
-     - 13,512
+     - 141,391
+     - 29,160
      - 0
-     - 376
-     - 3,998
+     - 280
+     - 1,345
      - 
      - 0
    * - ``kt_tx_mm``
      - 6
-     - 162,141
-     - 39,384
+     - 211,719
+     - 50,880
      - 0
-     - 750
+     - 732
      - 
-     - 3,796
+     - 1,282
      - 0
    * - ``kt_port_ctl``
      - 6
-     - 49,900
-     - 9,822
+     - 49,824
+     - 9,798
      - 0
-     - 946
+     - 1,022
      - 
      - 
      - 0
    * - ``kt_classifier``
      - 1
-     - 34,678
+     - 34,455
      - 8,959
      - 0
-     - 392
+     - 546
      - 
      - 
      - 0
    * - ``kt_fdb``
      - 1
-     - 102,488
-     - 22,385
+     - 102,749
+     - 22,751
      - 16
-     - 448
+     - 467
      - 
      - 
      - 0
    * - ``kt_bm``
      - 1
-     - 333,962
-     - 73,156
-     - 392
-     - 298
+     - 360,434
+     - 77,418
+     - 520
+     - 125
      - 
      - 
      - 0
    * - ``kt_egress_sched``
      - 1
-     - 5,075
-     - 694
+     - 4,993
+     - 682
      - 0
-     - 184
+     - 475
      - 
      - 
      - 0
    * - ``kt_host``
      - 1
-     - 15,570
-     - 3,999
+     - 16,699
+     - 4,330
      - 0
-     - 383
+     - 188
      - 
      - 
      - 0
+   * - ``kt_time``
+     - 1
+     - 12,630
+     - 3,350
+     - 0
+     - -339
+     - 
+     - 
+     - 22
    * - ``kt_switch`` (whole)
      - 1
-     - 781,673
-     - 171,503
-     - 408
-     - 184
-     - 3,998
-     - 3,796
-     - 0
+     - 1,040,868
+     - 235,352
+     - 536
+     - -339
+     - 1,345
+     - 1,282
+     - 22
 
-The whole design has an area of 587,482 um2, of which the 408 macros take 478,552 um2. The
+The runt filters (``kt_rx_mm_runt_filter``, two per port) are not kept as levels. Only
+their 28,560 flops carry their names, and their logic counts with the top level.
+
+The whole design has an area of 659,702 um2, of which the 536 macros take 513,777 um2. The
 slack of a path that ends at a macro pin counts for the unit that holds the macro. The
-XGMII domains hold only the front-end registers and the FIFO sides, so they have more than
-half their period to spare. The top-level paths, to the output ports among them, have
-1,132 ps to spare on the core clock and 4,230 ps on the transmit clocks. By the estimate of
-the layout the latest path to an output port runs from the free-list initialization of
-``kt_bm`` to ``s_axis_cpu_tready`` without a register on the way, with 806 ps to spare.
-The worst path of that estimate also starts there and ends in the CPU frame slots of
-``kt_host``, with 124 ps. The per-endpoint view gives that endpoint more than 380 ps.
+XGMII domains hold the front-end registers, the FIFO sides and the local times, so they
+have about a fifth of their period to spare. The top-level paths, to the output ports
+among them, have 1,201 ps to spare on the core clock and 4,230 ps on the transmit clocks.
+By the estimate of the layout the latest path to an output port runs from the reference
+count clear of ``kt_bm`` to ``s_axis_cpu_tready`` without a register on the way, with
+742 ps to spare. The worst path of that estimate is the time unit's second carry below,
+with 6 ps.
 
 The worst slack of a unit moves from run to run, because synthesis restructures the whole
 design each time. Over five runs in which the RTL of ``kt_fdb``, ``kt_classifier`` and
@@ -325,7 +345,7 @@ and 158 to 536 ps, and that of ``kt_egress_sched`` over 163 to 407 ps. A figure 
 150 ps in the table is therefore no promise for the next run.
 
 The constraints also read cleanly into OpenSTA, which the layout uses, on the netlist of
-the run above: 13 clocks, no setup violation without wire loads, and a worst hold slack of
+an earlier run without the time unit: 13 clocks, no setup violation without wire loads, and a worst hold slack of
 45 ps (``u_host`` AXI4-Lite write data) with ideal clocks. Its one unconstrained endpoint
 is ``u_bm/u_egress.u_queues.u_free.ready_q``, whose data input depends on the reset alone
 and so is untimed while the resets are.
@@ -341,7 +361,8 @@ allocated cell (-72 ps) are now registered before they steer the writers.
 A later run still missed by 42 ps in the buffer manager and left less than 150 ps in the
 classifier and the forwarding database. Those paths, and the ones that the runs after the
 first fixes brought below 150 ps, were changed as follows. Every figure is a worst slack
-from ``make synth``, and the last column is from the run of the table above.
+from ``make synth``, and the last column is from the last run before the time unit was
+added.
 
 .. list-table:: Paths closed for layout
    :header-rows: 1
@@ -389,10 +410,15 @@ from ``make synth``, and the last column is from the run of the table above.
        contents are an OR over the one-hot match instead of a priority select.
      - 504
 
-No path misses 2,778 ps in the last run, and every endpoint has at least 150 ps. The lowest
-are a register read of ``kt_egress_sched`` (184 ps, ``u_regs.rdata_q`` from the host's
-address register), which had 163 to 407 ps in the other runs, the pending FIFO heads of
-``kt_bm`` (298 ps) and the writers' frame slot state in ``kt_bm`` (348 ps).
+In the run of the unit table, 22 endpoints of the time unit miss 2,778 ps, all in the
+seconds arithmetic of its clock (``u_clock``). The worst runs from ``step_sum_q`` through a
+chain of full adders and OR gates to ``ud_sec_carry_q[47]`` (-339 ps). The others end in
+``ud_sec_q``, ``u_sec_next_q`` (from ``carry_q``, -243 ps) and ``step_sec_carry_q``. A carry
+lookahead or one more register stage in the RTL would close them. The time unit's own
+layout meets the core clock with 229 ps after repair (see the layout note), so the miss
+is in this view before repair. One more endpoint keeps less than 150 ps, a writer's
+``free_cell`` in ``kt_bm`` (125 ps, from ``slot_alloc_q``), and the next lowest is the
+good-octet count of ``kt_host`` (188 ps, from ``s_axis_cpu_tkeep``).
 
 What the figures leave out
 --------------------------
@@ -401,7 +427,6 @@ What the figures leave out
   typical macro timing (218 ps clock to output, 50 ps setup) beside slow-corner cells.
 * Hold is not timed in synthesis. The minimum delays of the constraints take effect in
   layout.
-* The asynchronous clock groups leave the skew between the bits of a Gray pointer
-  unbounded. The layout must keep each crossing short, and a bus skew check on the
-  ``kt_async_fifo`` pointers is still to be added to the layout's constraints.
+* The asynchronous clock groups leave the skew between the bits of a Gray pointer and of
+  the time mark unbounded here. The layout's constraints bound both (see the layout note).
 * Reset inputs are untimed until the layout builds their trees.
