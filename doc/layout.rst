@@ -2,7 +2,7 @@ Layout
 ======
 
 The switch is laid out unit by unit for the ASAP7 PDK by ``make pnr`` (outside CI). The
-whole design has about 774,000 cells, far more than the 40,000 cells that one layout of
+whole design has about 1,041,000 cells, far more than the 40,000 cells that one layout of
 the stock flow takes in reasonable time, so every unit is placed and routed on its own.
 A per-port unit (``kt_rx_mm``, ``kt_tx_mm``, ``kt_port_ctl``) is laid out once, with both
 its clocks, and stands for all six of its instances. The database and the buffer manager
@@ -35,7 +35,7 @@ A layout passes when all of these hold:
 * No setup slack is negative at the slow corner (SS, 0.63 V, 100 C) and no hold slack at
   the fast corner (FF, 0.77 V, 25 C), and neither is negative at the other corner, on
   every clock of the layout.
-* The Gray pointer bound below is met at both corners.
+* The Gray pointer bound and the time mark bound below are met at both corners.
 * The equivalence checker ends with exit 0. Any other exit, including no answer within
   its hour, is a failure.
 
@@ -97,14 +97,27 @@ The resets are timed in every layout. ``config.mk`` sets ``KT_TIME_RESETS`` to 1
 the whole flow, so the reset inputs carry the input delays above from floorplan on, and
 placement builds their buffer trees before the clock tree and timing repair.
 
-The two MAC Merge layouts each hold one ``kt_async_fifo``. At the top the domains are in
-asynchronous clock groups, but a clock group and a false path both beat a maximum delay,
-which would leave the skew between the bits of a Gray pointer unbounded. The layout
-constraints therefore have no clock groups. Every path between the domains is cut by a
-false path from its start registers and input ports, except the paths that start at a
-Gray pointer register (``wr_gray_q``, ``rd_gray_q``). These get a maximum delay of
-2,000 ps to the first synchronizer flop, less than the 2,778 ps core period, the faster of
-the two clocks, and no hold check.
+The receive MAC Merge holds one ``kt_async_fifo`` and the transmit MAC Merge two, the
+word FIFO and the FIFO that returns two-step stamps to the core domain. At the top the
+domains are in asynchronous clock groups, but a clock group and a false path both beat a
+maximum delay, which would leave the skew between the bits of a Gray pointer unbounded.
+The layout constraints therefore have no clock groups. Every path between the domains is
+cut by a false path from its start registers and input ports, except the paths that start
+at a Gray pointer register (``wr_gray_q``, ``rd_gray_q``) or at a bit of the time mark.
+The pointers get a maximum delay of 2,000 ps to the first synchronizer flop, less than the
+2,778 ps core period, the faster of the two clocks, and no hold check. The patterns match
+the pointers and synchronizers of every FIFO in the unit by name, and we checked in the
+netlists that they catch both FIFOs of the transmit side.
+
+Each MAC Merge unit also holds a local time (``kt_time_local``) in its XGMII domain, which
+reads the ``mark`` of the time bus as bundled data. The time unit holds the mark for 97
+core cycles, and the local time reads it only after ``mark_toggle`` has passed a two-flop
+synchronizer, at least two XGMII cycles later. The toggle is cut like any other
+synchronized input. The mark ports have no load in the core domain, so they take no input
+delay, and every mark bit gets a maximum delay of 2,000 ps from the port to its first
+register in the XGMII domain, less than one core period, and no hold check. The other
+fields of the time bus, the two-step port and ``time_locked`` meet the time unit on the
+core clock and take the budget of the table above.
 
 Layouts of the release
 ----------------------
@@ -140,6 +153,14 @@ Layouts of the release
      - ``kt_host``
      - 6 ports, 16,384 cells
      - 1 instance
+   * - ``kt_time``
+     - ``kt_time``
+     - 6 ports
+     - 1 instance
+   * - ``kt_rx_mm_runt_filter``
+     - ``kt_rx_mm_runt_filter``
+     - one context
+     - 12 instances
    * - ``kt_fdb_engine``, ``kt_fdb_learn_queue``, ``kt_fdb_host``, ``kt_fdb_regs``,
        ``kt_fdb_stages``
      - blocks of ``kt_fdb``
@@ -154,7 +175,7 @@ Layouts of the release
      - 4,096 cells
      - 13 instances
    * - ``kt_bm_alloc``, ``kt_bm_cell_ram``, ``kt_bm_admit``, ``kt_bm_enqueue``,
-       ``kt_bm_egress``
+       ``kt_bm_egress``, ``kt_bm_meta_ram``
      - blocks of ``kt_bm``
      - 6 ports, 4,096 cells
      - 1 instance each
@@ -189,11 +210,11 @@ The fixes belong in the RTL, and no clock or budget was relaxed for them.
      - Routing and timing
      - Equivalence
    * - ``kt_rx_mm``
-     - 94ddc99
+     - c88fccb
      - met
      - proved
    * - ``kt_tx_mm``
-     - 94ddc99
+     - 8246c60
      - met
      - proved
    * - ``kt_port_ctl``
@@ -209,7 +230,15 @@ The fixes belong in the RTL, and no clock or budget was relaxed for them.
      - met
      - proved
    * - ``kt_host``
-     - 0f41715
+     - c88fccb
+     - met
+     - proved
+   * - ``kt_time``
+     - 67a10b4
+     - met
+     - proved
+   * - ``kt_rx_mm_runt_filter``
+     - 67a10b4
      - met
      - proved
    * - ``kt_fdb_engine``
@@ -264,6 +293,10 @@ The fixes belong in the RTL, and no clock or budget was relaxed for them.
      - 0a3b0f0
      - met
      - proved
+   * - ``kt_bm_meta_ram``
+     - 67a10b4
+     - misses: after two attempts 2,484 router DRC violations, setup 334 ps after global routing
+     - proved, on the netlist with the violations
 
 Most layouts that miss setup do so on a path that runs straight from an input to an
 output of the block. Under the equal split of an internal port such a path has no time
@@ -298,6 +331,14 @@ hand and keeps the pins off the power straps is the next step. The buffer manage
 16,384 cells and the top level are not laid out, so the release has no layout of the
 whole switch.
 
+The meta RAM of the buffer manager (32 macros at 4,096 cells) meets setup after global
+routing with 330 ps and 334 ps in its two attempts, but routing did not end cleanly. With
+the macros placed by the flow at 40 % the router left 4,697 DRC violations, 3,065 of them
+against the supply wires. With the macros placed by hand in eight columns of four, their
+pins facing channels of their own, at 25 %, it left 2,484, spread over signal wires (986),
+macro pins (867) and supply wires (631). Extraction stops at the shorts, so the meta RAM
+has no figures after routing.
+
 The database's engine, host sequencer and register block first missed on paths from an
 input to an output (-620, -202 and -185 ps at the slow corner). Registers in the RTL
 removed every such path from the database's blocks (``doc/fdb.rst``). The engine now
@@ -305,39 +346,42 @@ keeps its own copy of pipeline stage 4 and holds the CAM, and it registers its d
 for the host sequencer and its pops of the learn queue and of the host sequencer. The
 host sequencer registers ``finished``, and the register block registers the command and
 the counter increments in front of its 48-bit adders. The database's layouts were run
-with ``BUILD=build/fdb``.
+with ``BUILD=build/fdb``, and those of the MAC Merge units, the host interface, the time
+unit, the runt filter and the buffer manager's meta RAM with ``BUILD=build/relayout``.
 
-.. list-table:: Receive MAC Merge, one port (``make pnr-kt_rx_mm``, commit 94ddc99)
+.. list-table:: Receive MAC Merge, one port (``make pnr-kt_rx_mm``, commit c88fccb)
    :header-rows: 1
 
    * - Figure
      - Value
    * - Cells
-     - 13,102
+     - 24,975
    * - Macros
      - 0
    * - Area (um2)
-     - 1,837
+     - 3,532
    * - Utilization (%)
-     - 41.9
+     - 42.1
    * - Worst setup slack, ``core_clk``, slow corner (ps)
-     - 326
+     - 266
    * - Worst hold slack, ``core_clk``, slow corner (ps)
-     - 53
+     - 52
    * - Worst setup slack, ``core_clk``, fast corner (ps)
-     - 429
+     - 402
    * - Worst hold slack, ``core_clk``, fast corner (ps)
      - 18
    * - Worst setup slack, ``xgmii_rx_clk``, slow corner (ps)
-     - 3,584
+     - 2,009
    * - Worst hold slack, ``xgmii_rx_clk``, slow corner (ps)
-     - 54
+     - 51
    * - Worst setup slack, ``xgmii_rx_clk``, fast corner (ps)
-     - 3,993
+     - 3,877
    * - Worst hold slack, ``xgmii_rx_clk``, fast corner (ps)
-     - 19
+     - 18
    * - Gray pointer bound slack, slow / fast corner (ps)
-     - 1,844 / 1,928
+     - 1,837 / 1,925
+   * - Time mark bound slack, slow / fast corner (ps)
+     - 151 / 1,115
    * - Router DRC violations
      - 0
    * - Unrouted nets
@@ -345,39 +389,41 @@ with ``BUILD=build/fdb``.
    * - Equivalence of the routed netlist
      - proved (exit 0)
    * - Run time of placement and routing (min)
-     - 4
+     - 3
 
-.. list-table:: Transmit MAC Merge, one port (``make pnr-kt_tx_mm``, commit 94ddc99)
+.. list-table:: Transmit MAC Merge, one port (``make pnr-kt_tx_mm``, commit 8246c60)
    :header-rows: 1
 
    * - Figure
      - Value
    * - Cells
-     - 34,362
+     - 43,880
    * - Macros
      - 0
    * - Area (um2)
-     - 4,546
+     - 5,891
    * - Utilization (%)
-     - 47.5
+     - 46.2
    * - Worst setup slack, ``core_clk``, slow corner (ps)
-     - 275
+     - 280
    * - Worst hold slack, ``core_clk``, slow corner (ps)
-     - 53
+     - 45
    * - Worst setup slack, ``core_clk``, fast corner (ps)
-     - 401
+     - 407
    * - Worst hold slack, ``core_clk``, fast corner (ps)
      - 18
    * - Worst setup slack, ``xgmii_tx_clk``, slow corner (ps)
-     - 2,913
+     - 2,183
    * - Worst hold slack, ``xgmii_tx_clk``, slow corner (ps)
-     - 51
+     - 48
    * - Worst setup slack, ``xgmii_tx_clk``, fast corner (ps)
-     - 3,665
+     - 3,566
    * - Worst hold slack, ``xgmii_tx_clk``, fast corner (ps)
-     - 18
+     - 16
    * - Gray pointer bound slack, slow / fast corner (ps)
-     - 1,832 / 1,924
+     - 1,837 / 1,925
+   * - Time mark bound slack, slow / fast corner (ps)
+     - 153 / 1,116
    * - Router DRC violations
      - 0
    * - Unrouted nets
@@ -385,7 +431,7 @@ with ``BUILD=build/fdb``.
    * - Equivalence of the routed netlist
      - proved (exit 0)
    * - Run time of placement and routing (min)
-     - 5
+     - 3
 
 .. list-table:: Port control, one port (``make pnr-kt_port_ctl``, commit 444a950)
    :header-rows: 1
@@ -477,27 +523,27 @@ with ``BUILD=build/fdb``.
    * - Run time of placement and routing (min)
      - 3
 
-.. list-table:: Host interface (``make pnr-kt_host``, commit 0f41715)
+.. list-table:: Host interface (``make pnr-kt_host``, commit c88fccb)
    :header-rows: 1
 
    * - Figure
      - Value
    * - Cells
-     - 20,173
+     - 22,389
    * - Macros
      - 0
    * - Area (um2)
-     - 2,611
+     - 2,882
    * - Utilization (%)
-     - 48.0
+     - 48.9
    * - Worst setup slack, ``core_clk``, slow corner (ps)
-     - 282
+     - 396
    * - Worst hold slack, ``core_clk``, slow corner (ps)
-     - 36
+     - 49
    * - Worst setup slack, ``core_clk``, fast corner (ps)
-     - 410
+     - 463
    * - Worst hold slack, ``core_clk``, fast corner (ps)
-     - 16
+     - 20
    * - Router DRC violations
      - 0
    * - Unrouted nets
@@ -505,7 +551,67 @@ with ``BUILD=build/fdb``.
    * - Equivalence of the routed netlist
      - proved (exit 0)
    * - Run time of placement and routing (min)
-     - 5
+     - 2
+
+.. list-table:: Time unit, 6 ports (``make pnr-kt_time``, commit 67a10b4)
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells
+     - 15,942
+   * - Macros
+     - 0
+   * - Area (um2)
+     - 2,131
+   * - Utilization (%)
+     - 47.1
+   * - Worst setup slack, ``core_clk``, slow corner (ps)
+     - 229
+   * - Worst hold slack, ``core_clk``, slow corner (ps)
+     - 42
+   * - Worst setup slack, ``core_clk``, fast corner (ps)
+     - 1,022
+   * - Worst hold slack, ``core_clk``, fast corner (ps)
+     - 14
+   * - Router DRC violations
+     - 0
+   * - Unrouted nets
+     - 0
+   * - Equivalence of the routed netlist
+     - proved (exit 0)
+   * - Run time of placement and routing (min)
+     - 2
+
+.. list-table:: Runt filter, one context (``make pnr-kt_rx_mm_runt_filter``, commit 67a10b4)
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells
+     - 9,590
+   * - Macros
+     - 0
+   * - Area (um2)
+     - 1,351
+   * - Utilization (%)
+     - 43.2
+   * - Worst setup slack, ``core_clk``, slow corner (ps)
+     - 551
+   * - Worst hold slack, ``core_clk``, slow corner (ps)
+     - 50
+   * - Worst setup slack, ``core_clk``, fast corner (ps)
+     - 984
+   * - Worst hold slack, ``core_clk``, fast corner (ps)
+     - 21
+   * - Router DRC violations
+     - 0
+   * - Unrouted nets
+     - 0
+   * - Equivalence of the routed netlist
+     - proved (exit 0)
+   * - Run time of placement and routing (min)
+     - 1
 
 .. list-table:: Database engine (``make pnr-kt_fdb_engine``, commit cbf5b1e)
    :header-rows: 1
@@ -818,5 +924,9 @@ What the figures leave out
 * The FIFO's read data comes from registers of the write domain. It is cut with the other
   crossings, and only the pointer is bounded. The data are stable well before the pointer
   that releases them is seen, but that margin is not checked.
+* The time mark's bound starts at the port of each MAC Merge layout. The time unit's own
+  part of the path is timed as a core output under the port budget, and the wire between
+  the units is not measured. The mark has about two XGMII cycles (12.8 ns) in all, so the
+  bound leaves a wide margin, but that margin is not checked.
 * The router's DRC is the only rule check. The GDS is not merged, and no sign-off DRC or
   LVS is run.
