@@ -206,11 +206,21 @@ Every test meets the targets of ``doc/time.rst`` (0.4 ns and 40 us). The stamps 
 this time match the testbenches' own clock models to within 0.23 ns (``make test-rx_mm``,
 ``make test-tx_mm``, which accept 0.8 ns).
 
-``make test-time_local-sweep`` (outside CI) runs 200 us at XGMII offsets of -100, -75,
--50, -25, -16.6, 0, 25, 50, 75 and 100 ppm, each with five phases of the first XGMII
-edge. All 50 runs meet both targets, with a worst error of 0.389 ns and a longest lock of
-34.3 us. The gains were chosen on a scratch model of the loop and on these runs. The
-margin on the error is small, and it depends on the phase at which the loop starts.
+``make test-time_local-sweep`` (outside CI) first runs 200 us at XGMII offsets of -100,
+-75, -50, -25, -16.6, 0, 25, 50, 75 and 100 ppm against a core clock at exactly 360 MHz,
+each with five phases of the first XGMII edge. All 50 runs meet both targets, with a worst
+error of 0.389 ns and a longest lock of 34.3 us. The gains were chosen on a scratch model
+of the loop and on these runs, and the margin on the error is small.
+
+It then steps the time by 1.5 s at about 120 us with the core clock of the top-level
+testbench (2,778 ps, 80 ppm slow) and XGMII offsets of -100, -35, 0, 20, 60 and 100 ppm,
+five phases each. 21 of these 30 runs pass. The nine known failures are:
+
+- XGMII -100 ppm, all five phases: the error reaches 0.455 to 0.629 ns. Against this core
+  clock the XGMII clock is about 20 ppm slow, close to the ratio below at which the catch
+  phase repeats every ten marks.
+- XGMII +100 ppm, four of five phases: lock takes 40.2 to 63.5 us. The two clocks are then
+  180 ppm apart, beyond the 100 ppm that the loop was tuned for.
 
 Limits
 ------
@@ -219,9 +229,12 @@ Limits
   period and four XGMII cycles, the domain stays locked on the old time, so a stamp taken
   then carries the old time without ``UNCERTAIN``.
 - When the XGMII clock is about 16.6 ppm slow against the core clock, the catch phase
-  moves by exactly a tenth of a cycle per mark and repeats every ten marks, so the average
-  resolves the phase only to 0.64 ns and the error can stay up to 0.32 ns off. The sweep
-  includes this ratio and meets the targets at its five phases.
+  moves by exactly a tenth of a cycle per mark and repeats every ten marks, so no average
+  resolves the phase better than 0.64 ns, and the error can stay up to 0.32 ns off before
+  any ripple. The sweep meets the targets at this exact ratio with its five phases, but
+  misses the error target a few ppm away (above). This is a property of a fixed mark
+  period: marks whose period varies (97 and 98 core cycles in a pseudo-random order, for
+  example) would keep the catch phase from settling into a short cycle.
 - The clock offsets above are those of the XGMII clock against a core clock at exactly
   360 MHz. An offset of the core clock moves the catch phase in the same way.
 - A real first flop can go metastable and catch a toggle one edge late. That widens ``U``

@@ -288,6 +288,24 @@ std::vector<Settings> sweep_tests() {
       list.push_back(s);
     }
   }
+  // Steps with the core clock of the top-level testbench (2,778 ps), each XGMII offset
+  const double step_offsets[] = {-100.0, -35.0, 0.0, 20.0, 60.0, 100.0};
+  for (double ppm : step_offsets) {
+    for (double phase : phases) {
+      Settings s;
+      char name[64];
+      std::snprintf(name, sizeof name, "sweep_step_%+.1fppm_%.2fns", ppm, phase);
+      s.name = name;
+      s.core_ppm = 1e6 * (1000.0 / 360.0 / 2.778 - 1.0);
+      s.xgmii_ppm = ppm;
+      s.phase = phase;
+      s.start_time_s = 2;
+      s.step_at = 120000.0 + 37.0 * phase;
+      s.step = kSecond + kSecond / 2;
+      s.run_ns = 240000.0;
+      list.push_back(s);
+    }
+  }
   return list;
 }
 
