@@ -357,6 +357,199 @@ switch drains its FIFO long before it declares the clock lost. Every count in a 
 far below 2\ :sup:`32`, so each high word reads zero and the latch is only checked with
 zero.
 
+Time unit
+---------
+
+The time tests check the PTP clock, ``pps``, the receive stamps and the two-step FIFO
+against a model of ``doc/time.rst`` and ``doc/regs/time.rst``, written without reading
+the RTL.
+
+PTP model
+^^^^^^^^^
+
+``dv/model/common/kt_ptp.h`` holds the clock and the registers of the time window that
+have a value the model can give. The harness hands it every core edge with its time in
+femtoseconds and the level of ``core_rst_n`` sampled there. From that it keeps:
+
+* ``T(n)`` of every edge. ``T`` is zero while the reset is sampled low, and each edge after
+  it adds the increment, with the nanoseconds rolling over at 10^9 and the seconds
+  modulo 2^48.
+* An increment applied by ``TIME_CMD`` takes effect at edge ``W+4`` and a step at the
+  same edge, on top of the increment, where ``W`` is the edge at which the AXI4-Lite
+  write handshake completed. The harness records that edge in the AXI master and hands
+  every write of the window to the model there. A step with ``TIME_STEP_NS`` at 10^9 or
+  more is refused and sets ``STEP_REFUSED``, and the next accepted step clears it.
+* A read of ``TIME_NOW_FRAC`` at edge ``R`` returns the fraction of ``T(R+4)`` and latches
+  the rest for ``TIME_NOW_NS``, ``TIME_NOW_SEC_LO`` and ``TIME_NOW_SEC_HI``.
+* The time at any instant, as ``T(n)`` of the last edge plus the next edge's increment
+  in proportion to the time elapsed. A step is not spread over the cycle.
+* Second boundaries. A boundary reached by counting has the instant at which the
+  interpolated time passes the second, and one made by a step has the instant of its edge.
+  ``pps`` rises at the edge of each boundary and falls ``PPS_WIDTH`` edges later, and a
+  boundary while it is high restarts the count.
+* Stamps, as the time of the XGMII edge plus the lane of the SMD times 0.8 ns, truncated
+  to 2^-8 ns. Two stamps are compared with the seconds taken modulo 2^24.
+
+The history is kept as linear segments between increment changes, steps and resets, so
+the time of an edge long past is found without keeping every edge.
+``make test-ptp_model`` checks the model against hand-worked values: ``T`` out of reset,
+the edge of an increment change, a negative step that wraps the seconds, refused and
+accepted steps, the atomic read, a boundary between two edges, the width and its restart,
+and the stamp fields.
+
+Clocks
+^^^^^^
+
+The scheduler keeps every clock in femtoseconds. A test can set any XGMII clock, per port
+and direction, off its nominal 6,400 ps by up to 100 ppm (0.64 ps). The existing tests keep
+their integer periods, so their edges fall exactly where they did before.
+
+Stamp checks
+^^^^^^^^^^^^
+
+Once a test turns stamp checks on, the harness checks every frame to the CPU and every
+two-step entry it takes:
+
+* Receive. The harness records, for each express or SMD-S mPacket that a partner puts on
+  the pins, the edge of ``xgmii_rx_clk`` that samples the word holding its SMD and the lane
+  of the SMD (lane 7 with /S/ in lane 0, lane 3 of the next word with /S/ in lane 4). The
+  second metadata beat of the frame at the CPU must be ``VALID`` and within 0.8 ns of the
+  model's stamp of that edge and lane.
+* Transmit. A CPU frame with ``TWO_STEP`` is expected once per egress port at which it
+  leaves the pins whole. Its stamp is the model's time at the edge of ``xgmii_tx_clk``
+  that launched the word with the SMD of its first mPacket, plus the lane. An entry
+  popped through ``TWO_STEP_POP`` must match a frame that left that port with that tag,
+  and its stamp must be ``VALID`` and within 0.8 ns.
+* ``UNCERTAIN``. A flagged stamp is accepted only when its SMD came within 40 us (the lock
+  time) after a reset of its own domain or of the core, or after a step the test made.
+  Its value is then not compared. An unflagged stamp is always compared.
+
+The worst error of the unflagged stamps is printed by each test.
+
+Tests
+^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``time_registers``
+     - Reset values, all-ones and half-strobe writes of every read-write register, writes
+       to the read-only ones, the offsets past the last register, six increments
+       (100 ppm each way, the largest and a tiny one), steps forward and back, across a
+       second each way, together with an increment change, two refused steps and seconds
+       above 2^32
+     - Every read against the model, including each word of ``T(R+4)``, SLVERR and zero
+       past the last register, ``STEP_REFUSED`` set and cleared
+   * - ``time_pps``
+     - The clock stepped to a few microseconds before a second with ``PPS_WIDTH`` of
+       1,000, 1 and 2,500, steps across a second forward and back, a step while ``pps``
+       is high, a boundary with width 0, and one with the reset width
+     - Every rise and fall at the model's edge, each rise less than one core cycle after
+       the instant of its boundary, ``IRQ_STATUS`` bit 23 set and cleared
+   * - ``time_rx_stamps``
+     - PTP frames (EtherType 88F7, trapped to the CPU) from every port, express and
+       preemptable, of sizes that put /S/ in both lanes, and one of 900 octets cut by
+       express frames. With nominal clocks, then every XGMII clock off by 20 to 100 ppm
+       of either sign, then across increment changes of 100 ppm each way and back while
+       frames flow. A step of 1.5 s with nominal clocks, and steps of 1.5 s, -2.75 s and
+       0.75 s with the offset clocks
+     - Every receive stamp, and each of the four kinds (express or SMD-S, /S/ in lane 0 or
+       4) seen. ``LOCK_LOST`` after each step and every domain locked again within 40 us
+       of it (``TIME_STATUS`` polled every 200 ns)
+   * - ``time_two_step``
+     - CPU frames with ``TWO_STEP`` and their own tags to one port, express and
+       preemptable, with plain frames between, to every port at once, one preemptable
+       frame cut at its egress, and 19 frames to one port without a pop
+     - Every entry and stamp, ``ENTRIES``, ``TWO_STEP_READY`` set again after a clear while
+       an entry waits and clear once the FIFO is empty, ``irq``, 16 entries kept, the last
+       three dropped, ``TWO_STEP_DROPS``, ``OVERFLOW`` and its interrupt,
+       ``CLEAR_OVERFLOW``
+   * - ``time_resets``
+     - For every port, its receive domain and the next port's transmit domain reset for
+       1 us in the middle of PTP frames to and from the CPU, a read of ``TIME_STATUS`` in
+       the first core cycle after the reset, and a frame each way every 4 us until both
+       domains read locked. Then a core reset in mid-traffic with a read of
+       ``TIME_NOW_FRAC`` in its first cycle
+     - Both domains read unlocked during their reset and locked again within 40 us of its
+       end (``TIME_STATUS`` polled every 200 ns), ``LOCK_LOST``, every stamp taken more
+       than 100 ns before a poll that read its domain unlocked flagged, every unflagged
+       stamp right, two-step entries for every frame but those stamped within 2 us before
+       the transmit reset or during it, the time after the core reset against the model
+   * - ``time_workload``
+     - Eight periods of 31.25 us: an express frame of 40 to 300 octets of payload in class
+       7 from every port, ten best-effort preemptable frames of 64 to 1,518 octets, a PTP
+       frame to the CPU from every port, and two two-step frames to every port from the
+       CPU, the FIFO emptied in each period
+     - Every stamp, no frame lost. It prints the worst stamp error of the run.
+
+The tests use these tolerances, all from ``doc/time.rst``: a stamp within 0.8 ns, a
+``pps`` rise less than one core cycle after its boundary and its fall exactly
+``PPS_WIDTH`` cycles later, and lock within 40 us.
+
+The time tests keep the pins quiet for 2 us after a step. A local domain learns of a step
+at the next time mark only, up to 97 core cycles later, and ``doc/time.rst`` does not say
+what a stamp taken before that mark holds. ``time_rx_stamps`` also sends nothing for 40 us
+after it moves the XGMII clocks off nominal, because a real clock never jumps in
+frequency.
+
+Results
+^^^^^^^
+
+These are the figures of ``make test-top`` at the default size on seed 1, with the time
+unit wired at the top. Every stamp error is that of an unflagged stamp against the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Result
+     - Test
+   * - Stamp error, scheduled workload, receive and two-step
+     - 0.8 ns
+     - worst 0.137 ns over 144 stamps
+     - ``time_workload``
+   * - Receive stamp error, nominal clocks
+     - 0.8 ns
+     - worst 0.121 ns over 126 stamps
+     - ``time_rx_stamps``
+   * - Receive stamp error, clocks off by up to 100 ppm, rate changes and steps
+     - 0.8 ns
+     - worst 0.473 ns over 924 stamps, 168 flagged after steps
+     - ``time_rx_stamps``
+   * - Two-step stamp error
+     - 0.8 ns
+     - worst 0.074 ns over 35 stamps
+     - ``time_two_step``
+   * - ``pps`` rise after the second boundary
+     - less than one core cycle
+     - at most 0.889 ns, every rise and fall at the model's edge
+     - ``time_pps``
+   * - Lock after a reset of a receive and a transmit domain
+     - 40 us
+     - at most 38.8 us, 91 stamps taken while unlocked, all flagged
+     - ``time_resets``
+   * - Lock after a core reset
+     - 40 us
+     - 35.2 us
+     - ``time_resets``
+   * - Lock after a step of 1.5 s, nominal clocks
+     - 40 us
+     - 35.9 us
+     - ``time_rx_stamps``
+   * - Lock after a step, clocks off by up to 100 ppm
+     - 40 us
+     - missed: 50.3 us, transmit domain of port 5 (clock 100 ppm slow)
+     - ``time_rx_stamps``
+
+``time_rx_stamps`` is listed in ``TOP_KNOWN_FAIL`` for the lock time after a step. At seed 2
+the same test saw 64.1 us and 64.4 us, each time in a transmit domain whose clock is
+100 ppm slow (ports 5 and 1). The stamps themselves stayed within 0.5 ns, and the other
+time tests pass at seeds 1 and 2. ``make test-ptp_model`` passes.
+
 Builds and what CI runs
 -----------------------
 
