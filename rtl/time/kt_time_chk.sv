@@ -17,7 +17,13 @@ module kt_time_chk
     input logic                     fifo_push,
     input logic                     pop_valid,
     input logic                     reg_req,
-    input logic                     reg_ack
+    input logic                     reg_ack,
+    input logic                     sec_roll,
+    input logic                     sec_step,
+    input logic      [   SEC_W-1:0] sec,
+    input logic      [   SEC_W-1:0] sec_carry,
+    input logic      [   SEC_W-1:0] sec_two,
+    input logic                     carry_owed
 );
 
   // Sum of a time and an increment, normalised, as the specification defines it.
@@ -117,6 +123,21 @@ module kt_time_chk
   assert property (@(posedge clk) disable iff (!rst_n) reg_req |-> !reg_ack)
   else $error("answer in the cycle of a request");
 
+  // SECONDS STAGE
+  // The top seconds sum takes its high half's carry one edge after a rollover, so it is
+  // only right again if U cannot roll over at the next edge.
+  a_sec_carry :
+  assert property (@(posedge clk) disable iff (!rst_n) sec_carry == sec + SEC_W'(1));
+
+  a_sec_roll_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) sec_roll |-> !carry_owed)
+  else $error("rollover of U while the seconds sum owes a carry");
+
+  a_sec_two :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sec_roll && !sec_step |-> sec_two == sec_carry + SEC_W'(1))
+  else $error("seconds sum plus two is %0d at a rollover, plus one is %0d", sec_two, sec_carry);
+
   logic unused_pop_valid;
   assign unused_pop_valid = pop_valid;
 
@@ -138,5 +159,11 @@ bind kt_time kt_time_chk u_time_chk (
     .fifo_push  (u_two_step.push),
     .pop_valid  (u_two_step.pop_valid),
     .reg_req    (regs.req),
-    .reg_ack    (regs.ack)
+    .reg_ack    (regs.ack),
+    .sec_roll   (u_clock.u_roll),
+    .sec_step   (u_clock.step_sum_q),
+    .sec        (u_clock.ud_sec_q),
+    .sec_carry  (u_clock.ud_sec_carry_q),
+    .sec_two    (u_clock.ud_sec_two_q),
+    .carry_owed (u_clock.ud_two_carry_q)
 );

@@ -25,13 +25,17 @@ module kt_time_clock
 );
 
   // The clock is built as U + D. U runs from reset with the increment and is never stepped,
-  // so its loop holds two short adds. D holds the sum of all steps and changes only at a
-  // step. U is computed ahead of T: its fraction two cycles and its nanoseconds one cycle,
-  // so that T(n) is registered at edge n and pps can rise at that same edge.
+  // so its loop holds two short adds. D holds the nanoseconds of all steps and changes only
+  // at a step. U is computed ahead of T: its fraction two cycles and its nanoseconds one
+  // cycle, so that T(n) is registered at edge n and pps can rise at that same edge. The
+  // seconds of U and D are never needed apart and are kept as one sum, in halves of 24
+  // bits, so that no carry runs through all 48 bits in one cycle.
   localparam logic [FRAC_W:0] TWO_INC_FRAC = {1'b0, DEFAULT_INC_FRAC} + {1'b0, DEFAULT_INC_FRAC};
   localparam logic [NS_W+1:0] NS_OVER = {2'b10, NS_W'(0)} - (NS_W + 2)'(NS_PER_SEC);
   localparam int unsigned MARK_COUNT_W = $clog2(TIME_MARK_PERIOD);
   localparam logic [MARK_COUNT_W-1:0] MARK_LAST = MARK_COUNT_W'(TIME_MARK_PERIOD - 1);
+  localparam int unsigned SEC_LOW_W = SEC_W / 2;
+  localparam int unsigned SEC_HIGH_W = SEC_W - SEC_LOW_W;
 
   // INCREMENT
   logic [INC_NS_W-1:0] inc_ns_q;
@@ -72,22 +76,46 @@ module kt_time_clock
   end
 
   // STEP
-  // A step is added to D over two cycles: the sums at the first edge, the normalisation at
-  // the second. D then holds the new value for the output stage at the edge after, which
-  // is the third edge after apply_step.
-  logic [ NS_W-1:0] d_ns_q;
-  logic [SEC_W-1:0] d_sec_q;
-  logic [SEC_W-1:0] d_sec_next;
-  logic             step_sum_q;
-  logic             step_load_q;
-  logic [ NS_W-1:0] step_ns_sum_q;
-  logic [ NS_W+1:0] step_ns_over_q;
-  logic [SEC_W-1:0] step_sec_sum_q;
-  logic [SEC_W-1:0] step_sec_carry_q;
-  logic             step_carry;
+  // A step is added over two cycles: the sums at the first edge, the normalisation at the
+  // second, where D and the seconds of U + D take the step. The output stage uses them at
+  // the third edge after apply_step.
+  logic [      NS_W-1:0]                 d_ns_q;
+  logic                                  step_sum_q;
+  logic                                  step_load_q;
+  logic [      NS_W-1:0]                 step_ns_sum_q;
+  logic [      NS_W+1:0]                 step_ns_over_q;
+  logic                                  step_carry;
+  logic [   SEC_LOW_W:0]                 step_low_q;  // low half of the sum, with its carry
+  logic [           2:0][SEC_HIGH_W-1:0] step_high_q;  // high half of the sum, plus 0, 1 and 2
+  logic                                  step_roll_q;  // U rolled over at the first edge
+  logic [SEC_HIGH_W-1:0]                 step_sec_high;
 
-  assign step_carry = step_ns_over_q[NS_W+1];
-  assign d_sec_next = !step_sum_q ? d_sec_q : step_carry ? step_sec_carry_q : step_sec_sum_q;
+  // From the stages below
+  logic [     SEC_W-1:0]                 ud_sec_q;
+  logic                                  u_roll;
+
+  assign step_carry    = step_ns_over_q[NS_W+1];
+  assign step_sec_high = SEC_HIGH_W'(signed'(step_sec[31:SEC_LOW_W]));
+
+  // The seconds are summed in halves, the high half once for each carry it can take from
+  // the low half, so that the second edge only selects.
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      step_ns_sum_q  <= '0;
+      step_ns_over_q <= '0;
+      step_low_q     <= '0;
+      step_high_q    <= '0;
+      step_roll_q    <= 1'b0;
+    end else if (apply_step) begin
+      step_ns_sum_q  <= d_ns_q + step_ns;
+      step_ns_over_q <= (NS_W + 2)'(d_ns_q) + (NS_W + 2)'(step_ns) + NS_OVER;
+      step_low_q     <= {1'b0, ud_sec_q[SEC_LOW_W-1:0]} + {1'b0, step_sec[SEC_LOW_W-1:0]};
+      step_high_q[0] <= ud_sec_q[SEC_W-1:SEC_LOW_W] + step_sec_high;
+      step_high_q[1] <= ud_sec_q[SEC_W-1:SEC_LOW_W] + step_sec_high + SEC_HIGH_W'(1);
+      step_high_q[2] <= ud_sec_q[SEC_W-1:SEC_LOW_W] + step_sec_high + SEC_HIGH_W'(2);
+      step_roll_q    <= u_roll;
+    end
+  end
 
   always_ff @(posedge core_clk) begin
     if (!core_rst_n) begin
@@ -101,73 +129,90 @@ module kt_time_clock
 
   always_ff @(posedge core_clk) begin
     if (!core_rst_n) begin
-      step_ns_sum_q    <= '0;
-      step_ns_over_q   <= '0;
-      step_sec_sum_q   <= '0;
-      step_sec_carry_q <= '0;
-    end else if (apply_step) begin
-      step_ns_sum_q    <= d_ns_q + step_ns;
-      step_ns_over_q   <= (NS_W + 2)'(d_ns_q) + (NS_W + 2)'(step_ns) + NS_OVER;
-      step_sec_sum_q   <= d_sec_q + SEC_W'(signed'(step_sec));
-      step_sec_carry_q <= d_sec_q + SEC_W'(signed'(step_sec)) + SEC_W'(1);
+      d_ns_q <= '0;
+    end else if (step_sum_q) begin
+      d_ns_q <= step_carry ? step_ns_over_q[NS_W-1:0] : step_ns_sum_q;
     end
   end
 
-  always_ff @(posedge core_clk) begin
-    if (!core_rst_n) begin
-      d_ns_q  <= '0;
-      d_sec_q <= '0;
-    end else if (step_sum_q) begin
-      d_ns_q  <= step_carry ? step_ns_over_q[NS_W-1:0] : step_ns_sum_q;
-      d_sec_q <= d_sec_next;
-    end
+  // Seconds of U + D at the step's second edge. The registered sums still lack the
+  // rollover at the first edge and the carry of the step's nanoseconds (step_base). Entry k
+  // adds k more, for the rollover at the second edge and the plus one and plus two of the
+  // seconds stage.
+  logic [1:0]            step_base;
+  logic [3:0][SEC_W-1:0] step_sec_sum;
+
+  assign step_base = {1'b0, step_roll_q} + {1'b0, step_carry};
+
+  for (genvar offset = 0; offset < 4; offset++) begin : gen_step_sec
+    logic [SEC_LOW_W+1:0] low;
+
+    assign low = (SEC_LOW_W + 2)'(step_low_q) + (SEC_LOW_W + 2)'(step_base)
+        + (SEC_LOW_W + 2)'(offset);
+    assign step_sec_sum[offset] = {
+      low[SEC_LOW_W+1] ? step_high_q[2] : low[SEC_LOW_W] ? step_high_q[1] : step_high_q[0],
+      low[SEC_LOW_W-1:0]
+    };
   end
 
   // NANOSECOND STAGE
   // After edge n: U(n + 1). The nanoseconds left in U's second are kept beside its
   // nanoseconds, so the rollover is a short compare with the add of this cycle and every
-  // wide add hangs off a register. The seconds of U(n + 1) + D are summed here as well,
-  // with and without the carry of the output stage's normalisation.
+  // wide add hangs off a register.
   logic [FRAC_W-1:0] u_frac_q;
   logic [  NS_W-1:0] u_ns_q;
   logic [  NS_W-1:0] u_left_q;  // nanoseconds left in the second, less one
-  logic [ SEC_W-1:0] u_sec_q;
-  logic [ SEC_W-1:0] u_sec_next_q;  // u_sec_q + 1
-  logic [ SEC_W-1:0] ud_sec_q;
-  logic [ SEC_W-1:0] ud_sec_carry_q;
   logic [INC_NS_W:0] u_add;
-  logic              u_roll;
-  logic [ SEC_W-1:0] u_sec_new;
-  logic [ SEC_W-1:0] ud_sec_zero;
-  logic [ SEC_W-1:0] ud_sec_one;
-  logic [ SEC_W-1:0] ud_sec_two;
 
-  assign u_add       = (INC_NS_W + 1)'(add_ns_q) + (INC_NS_W + 1)'(carry_q);
-  assign u_roll      = u_left_q < NS_W'(u_add);
-  assign u_sec_new   = u_roll ? u_sec_next_q : u_sec_q;
-
-  // The rollover only selects among sums that are formed from registers.
-  assign ud_sec_zero = u_sec_q + d_sec_next;
-  assign ud_sec_one  = u_sec_q + d_sec_next + SEC_W'(1);
-  assign ud_sec_two  = u_sec_q + d_sec_next + SEC_W'(2);
+  assign u_add  = (INC_NS_W + 1)'(add_ns_q) + (INC_NS_W + 1)'(carry_q);
+  assign u_roll = u_left_q < NS_W'(u_add);
 
   always_ff @(posedge core_clk) begin
     if (!core_rst_n) begin
-      u_frac_q       <= DEFAULT_INC_FRAC;
-      u_ns_q         <= NS_W'(DEFAULT_INC_NS);
-      u_left_q       <= NS_PER_SEC - NS_W'(DEFAULT_INC_NS) - NS_W'(1);
-      u_sec_q        <= '0;
-      u_sec_next_q   <= SEC_W'(1);
+      u_frac_q <= DEFAULT_INC_FRAC;
+      u_ns_q   <= NS_W'(DEFAULT_INC_NS);
+      u_left_q <= NS_PER_SEC - NS_W'(DEFAULT_INC_NS) - NS_W'(1);
+    end else begin
+      u_frac_q <= frac_q;
+      u_ns_q   <= u_roll ? u_ns_q + NS_W'(u_add) - NS_PER_SEC : u_ns_q + NS_W'(u_add);
+      u_left_q <= u_roll ? u_left_q - NS_W'(u_add) + NS_PER_SEC : u_left_q - NS_W'(u_add);
+    end
+  end
+
+  // SECONDS STAGE
+  // After edge n: seconds of U(n + 1) + D, the same plus one for the output stage's carry,
+  // and plus two for the next rollover of U. A rollover moves each sum down by one. The
+  // low half of the new top sum is incremented at once and its carry reaches the high
+  // half at the next edge, which is safe because U rolls over at most once in 3.9 million
+  // cycles and a step reloads all three sums.
+  logic [  SEC_W-1:0] ud_sec_carry_q;
+  logic [  SEC_W-1:0] ud_sec_two_q;
+  logic               ud_two_carry_q;  // carry owed to the high half of ud_sec_two_q
+  logic [SEC_LOW_W:0] ud_two_low_next;
+
+  assign ud_two_low_next = (SEC_LOW_W + 1)'(ud_sec_two_q[SEC_LOW_W-1:0]) + (SEC_LOW_W + 1)'(1);
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
       ud_sec_q       <= '0;
       ud_sec_carry_q <= SEC_W'(1);
-    end else begin
-      u_frac_q       <= frac_q;
-      u_ns_q         <= u_roll ? u_ns_q + NS_W'(u_add) - NS_PER_SEC : u_ns_q + NS_W'(u_add);
-      u_left_q       <= u_roll ? u_left_q - NS_W'(u_add) + NS_PER_SEC : u_left_q - NS_W'(u_add);
-      u_sec_q        <= u_sec_new;
-      u_sec_next_q   <= u_roll ? u_sec_next_q + SEC_W'(1) : u_sec_next_q;
-      ud_sec_q       <= u_roll ? ud_sec_one : ud_sec_zero;
-      ud_sec_carry_q <= u_roll ? ud_sec_two : ud_sec_one;
+      ud_sec_two_q   <= SEC_W'(2);
+      ud_two_carry_q <= 1'b0;
+    end else if (step_sum_q || u_roll || ud_two_carry_q) begin
+      if (step_sum_q) begin
+        ud_sec_q       <= u_roll ? step_sec_sum[1] : step_sec_sum[0];
+        ud_sec_carry_q <= u_roll ? step_sec_sum[2] : step_sec_sum[1];
+        ud_sec_two_q   <= u_roll ? step_sec_sum[3] : step_sec_sum[2];
+        ud_two_carry_q <= 1'b0;
+      end else if (u_roll) begin
+        ud_sec_q                    <= ud_sec_carry_q;
+        ud_sec_carry_q              <= ud_sec_two_q;
+        ud_sec_two_q[SEC_LOW_W-1:0] <= ud_two_low_next[SEC_LOW_W-1:0];
+        ud_two_carry_q              <= ud_two_low_next[SEC_LOW_W];
+      end else begin
+        ud_sec_two_q[SEC_W-1:SEC_LOW_W] <= ud_sec_two_q[SEC_W-1:SEC_LOW_W] + SEC_HIGH_W'(1);
+        ud_two_carry_q                  <= 1'b0;
+      end
     end
   end
 
