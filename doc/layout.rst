@@ -270,12 +270,12 @@ The fixes belong in the RTL, and no clock or budget was relaxed for them.
      - met
      - proved
    * - ``kt_bm_alloc``
-     - 0a3b0f0
-     - misses: after two attempts 831 router DRC violations, setup -388 ps after global routing
-     - not decided, stopped after 900 s
+     - c3ea099
+     - met
+     - not decided, stopped after 3,365 s
    * - ``kt_bm_cell_ram``
-     - 666c030
-     - misses: after two attempts setup -159 ps after global routing, routing not finished
+     - 8cfe1f2
+     - misses: after two attempts global routing not finished (second: 6,330 nets across 5,188 tracks in a bank's channel)
      - not run
    * - ``kt_bm_admit``
      - ea9027c
@@ -286,8 +286,8 @@ The fixes belong in the RTL, and no clock or budget was relaxed for them.
      - met
      - proved
    * - ``kt_bm_egress``
-     - 5c9b961
-     - misses: after two attempts 3,167 router DRC violations (first), setup and hold met after global routing (first)
+     - c3ea099
+     - misses: after two attempts 2,957 router DRC violations and hold -379 ps after global routing (second), setup met after global routing (second)
      - not run
    * - ``kt_bm_regs``
      - 0a3b0f0
@@ -300,44 +300,42 @@ The fixes belong in the RTL, and no clock or budget was relaxed for them.
 
 Most layouts that miss setup do so on a path that runs straight from an input to an
 output of the block. Under the equal split of an internal port such a path has no time
-(see Constraints), so it needs a register in the RTL. The cell RAM and the allocator
-miss on outputs that leave the block without a register. Their routing did not end
-cleanly, so their figures are the router's estimate after global routing. The worst
-paths are:
+(see Constraints), so it needs a register in the RTL. The allocator and the cell RAM
+first missed on outputs that left the block without a register, ``free_grant[2]`` at
+-388 ps from the inputs of the free arbiter and ``rd_data[177]`` at -159 ps from the read
+clock of a data macro, both after global routing. The allocator now registers
+``free_grant`` and the read bank that it steers by, and the cell RAM registers ``rd_data``
+and ``rd_next``, which gives the egress half one more cycle of read latency
+(``doc/bm.rst``, ``doc/bm_egress.rst``). The allocator then meets both corners. The cell
+RAM has no timing after routing, because its global routing did not finish.
 
-.. list-table:: Paths that miss
-   :header-rows: 1
+The macros of the allocator, the cell RAM and the egress block are placed by hand
+(``macros.tcl`` beside each ``config.mk``). Every RAM macro has all of its signal pins on
+one edge, on M4. In the first layouts the router left DRC violations at pins that faced
+another macro close by, and at pin edges that lay between two M5 tracks, where it reached
+some pins from inside the macro and ran into the macro's M4 supply rails. With each pin
+edge 24 nm past an M5 track and a channel of its own, the allocator routed with no
+violation.
 
-   * - Layout
-     - Start point
-     - End point
-     - Slack, slow / fast corner (ps)
-     - Proposed fix
-   * - ``kt_bm_alloc``
-     - allocator state
-     - ``free_grant[2]``
-     - -388 / not timed
-     - Register ``free_grant``.
-   * - ``kt_bm_cell_ram``
-     - read clock of a data macro
-     - ``rd_data[177]``
-     - -159 / not timed
-     - Register ``rd_data`` in the block, one more cycle of read latency for the reader.
+The egress block still misses. With its 50 macros in columns at 25 % utilization the
+router left 2,957 violations after four rounds, most of them M4 and via spacing at the
+macro pins. The die is 279 um wide, and the clock tree reaches the registers 232 to
+567 ps late, so the inputs, whose minimum delay is 40 ps, need up to 550 ps of hold
+buffering. Hold repair stopped at its limit of 15,588 buffers with -379 ps left, and those
+buffers crowd the wires at the pins. The next step is the same floorplan on a smaller die,
+at 40 % as in the first layout, where the clock tree was short enough for hold.
 
-The egress block of the buffer manager meets setup and hold after global routing, but
-the router left 3,167 DRC violations among its 8,283 pins and 50 macros at 40 %
-utilization, and did not converge at 25 % either. A floorplan that places the macros by
-hand and keeps the pins off the power straps is the next step. The buffer manager at
-16,384 cells and the top level are not laid out, so the release has no layout of the
-whole switch.
+The cell RAM misses as well. Its 32 data macros of 256 words by 256 bits and its eight
+link macros take about 93,000 um2. In single columns with 13 um channels at 40 %, and with
+the two halves of each bank facing a 40 um channel at 35 %, global routing could not fit
+the read and write buses of a bank through its channel (6,330 nets across 5,188 tracks in
+the second layout), and the clock tree reached the registers 390 to 805 ps late. The
+flow's own placement, with the macros along the die edge and their pins facing the centre,
+reached detailed routing in the first layout. The next steps are that placement by hand
+on a smaller die, or a layout per bank with the bank multiplexer outside the block.
 
-The meta RAM of the buffer manager (32 macros at 4,096 cells) meets setup after global
-routing with 330 ps and 334 ps in its two attempts, but routing did not end cleanly. With
-the macros placed by the flow at 40 % the router left 4,697 DRC violations, 3,065 of them
-against the supply wires. With the macros placed by hand in eight columns of four, their
-pins facing channels of their own, at 25 %, it left 2,484, spread over signal wires (986),
-macro pins (867) and supply wires (631). Extraction stops at the shorts, so the meta RAM
-has no figures after routing.
+The buffer manager at 16,384 cells and the top level are not laid out, so the release has
+no layout of the whole switch.
 
 The database's engine, host sequencer and register block first missed on paths from an
 input to an output (-620, -202 and -185 ps at the slow corner). Registers in the RTL
@@ -822,6 +820,36 @@ unit, the runt filter and the buffer manager's meta RAM with ``BUILD=build/relay
      - proved (exit 0)
    * - Run time of placement and routing (min)
      - 2
+
+.. list-table:: Buffer manager allocator (``make pnr-kt_bm_alloc``, commit c3ea099)
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells
+     - 18,885
+   * - Macros
+     - 8
+   * - Area (um2)
+     - 4,186
+   * - Utilization (%)
+     - 31.5
+   * - Worst setup slack, ``core_clk``, slow corner (ps)
+     - 357
+   * - Worst hold slack, ``core_clk``, slow corner (ps)
+     - 49
+   * - Worst setup slack, ``core_clk``, fast corner (ps)
+     - 877
+   * - Worst hold slack, ``core_clk``, fast corner (ps)
+     - 12
+   * - Router DRC violations
+     - 0
+   * - Unrouted nets
+     - 0
+   * - Equivalence of the routed netlist
+     - not decided, the checker's budget ran out after 3,365 s
+   * - Run time of placement and routing (min)
+     - 4
 
 .. list-table:: Buffer manager admission (``make pnr-kt_bm_admit``, commit ea9027c)
    :header-rows: 1
