@@ -61,9 +61,14 @@ error is known, so the loop's average converges on the core time.
 
 A local domain is *locked* once its estimated error has stayed within the lock window for
 the number of marks that ``kt_time_local`` states. It loses lock on a reset of its own
-domain, and when a mark differs from its own time by more than the capture limit (a
-step, or a core reset that restarted the clock). It then loads the mark's value and locks
-again. The lock state of every domain is seen in ``TIME_STATUS``.
+domain, and when a mark differs from its own time by more than the capture limit of
+8 ns (a step, or a core reset that restarted the clock). It then loads the mark's value
+and locks again. The lock state of every domain is seen in ``TIME_STATUS``.
+
+A domain learns of a step only from the first mark after it. Stamps that it takes between
+the step and that mark, up to 97 core cycles and its synchronizer later, still carry the
+time before the step and are not flagged. A step smaller than the capture limit does not
+unlock the domain, and the loop follows it as a phase error.
 
 .. list-table:: Local time targets
    :header-rows: 1
@@ -205,6 +210,18 @@ only at a step. The loop that must close in one cycle therefore holds only the a
 increment, and a step adds nothing to it. ``T = U + D`` is formed in an output stage with
 one normalisation, and a step is added to ``D`` with one normalisation.
 
+The seconds of ``U`` and ``D`` are never needed apart, so we keep only their sum, in
+halves of 24 bits. No carry runs through all 48 bits in one cycle:
+
+* A rollover of ``U`` adds one second. The sum is kept with one and two added as well, and
+  a rollover moves each of the three down by one. The new sum plus two takes the carry
+  from its low half into its high half one edge later. ``U`` rolls over at most once in
+  3.9 million cycles (at an increment below 256 ns), so that sum is never used in between.
+* A step adds its seconds at the first edge, the low halves with their carry and the high
+  halves three times, with 0, 1 and 2 added. At the second edge the carries of the step's
+  nanoseconds, of the low halves and of the rollovers at both edges are known, and the
+  three sums are selected from these registers.
+
 ``U`` runs ahead of ``T``, so that ``T(n)`` is in a register right after edge ``n`` and
 ``pps`` can rise at that edge. The fraction runs two edges ahead and the nanoseconds one.
 Their reset values are those of ``U(2)`` and ``U(1)`` at the reset increment, so the clock
@@ -219,8 +236,10 @@ reads the increment after the first edge that samples ``core_rst_n`` high.
      - Fraction of ``U(n+2)``, its carry into the nanoseconds, and the whole nanoseconds of
        that update's increment
    * - Nanoseconds
-     - ``U(n+1)``: nanoseconds, nanoseconds left in its second, seconds and seconds plus
-       one, and the seconds of ``U(n+1) + D`` with and without the carry of the output stage
+     - ``U(n+1)``: nanoseconds and nanoseconds left in its second
+   * - Seconds
+     - Seconds of ``U(n+1) + D``, plus one for the carry of the output stage, and plus two
+       for the next rollover of ``U``
    * - Output
      - ``T(n)``
    * - Bus
@@ -230,15 +249,15 @@ The nanosecond stage adds at most 256 ns a cycle. It keeps the nanoseconds left 
 second in a register of their own, so the rollover is a compare of that register with the
 add of the cycle, and every wide add starts from registers. The output stage adds the
 nanoseconds of ``U`` and ``D`` together with a second adder that already subtracts 10^9,
-whose carry chooses between them and between the two seconds sums prepared a cycle
-earlier.
+whose carry chooses between them and between the seconds sum and the sum plus one.
 
 The window's request reaches the unit one edge after the AXI4-Lite handshake, at edge
 ``W+1``, because the host raises it at the handshake edge (``doc/host.rst``). The command
 is registered there. ``APPLY_INC`` changes the increment that the fraction stage adds at
 ``W+2``, which is the update of ``U(W+4)``, and the nanosecond stage follows at ``W+3``.
-``APPLY_STEP`` forms the sums of ``D`` and the step at ``W+2``, normalises them into ``D``
-at ``W+3``, and the output stage uses the new ``D`` at ``W+4``. The step pulse follows the
+``APPLY_STEP`` forms the sums of the step with ``D`` and the seconds at ``W+2``,
+normalises them into ``D`` and the seconds stage at ``W+3``, and the output stage uses them
+at ``W+4``. The step pulse follows the
 value through the two bus registers and marks ``now`` after ``W+6``. The step registers
 are read at ``W+2``, and a refused step is decided at ``W+1`` from ``TIME_STEP_NS``.
 The host samples the answer at ``W+2`` and completes the write response before it accepts

@@ -27,7 +27,8 @@ edge ``R`` the edge at which a read handshake completes (``arvalid`` and ``arrea
      - Bit 0 ``APPLY_INC``: the clock adds ``TIME_INC_NS`` and ``TIME_INC_FRAC`` from the
        update at edge ``W+4`` on. Bit 1 ``APPLY_STEP``: ``T(W+4)`` is ``T(W+3)`` plus the
        increment plus the step offset. Bit 2 ``CLEAR_OVERFLOW`` clears
-       ``TWO_STEP_STATUS.OVERFLOW``. Bits 0 and 1 may be set together. Reads return 0.
+       ``TWO_STEP_STATUS.OVERFLOW``. Bits 0 and 1 may be set together, and a refused step
+       does not stop the increment of the same write. Reads return 0.
    * - 0x0004
      - ``TIME_INC_NS``
      - RW
