@@ -53,8 +53,9 @@ coverage-report:
 coverage-annotate:
 	verilator_coverage --annotate $(COV_BUILD)/annotated --annotate-min 1 $(COV_BUILD)/merged.dat
 
-# cov_keep(bench, run, verdict): a passing run adds its counts to the pool, a failing run's
-# counts are set aside and the run is listed as failed in the report.
+# cov_keep(bench, run, command, known failures): a passing run adds its counts to the pool. A
+# failing run's counts are set aside, and the report lists the run as failed, or as known
+# when the bench lists it among its known failures.
 define cov_keep
 	@mkdir -p $(COV_DAT) $(COV_BUILD)/failed; \
 	if $(3); then \
@@ -64,10 +65,11 @@ define cov_keep
 		done; \
 		echo "$(1) $(2) pass" > $(COV_BUILD)/$(1)/run/$(2).status; \
 	else \
-		echo "FAIL: cov_$(1)_$(2) ($$$$SECONDS s)"; \
+		verdict=fail; [[ " $(4) " != *" $(2) "* ]] || verdict=known; \
+		echo "FAIL: cov_$(1)_$(2) ($$$$verdict, $$$$SECONDS s)"; \
 		mv $(COV_BUILD)/$(1)/run/$(2).dat $(COV_BUILD)/$(1)/run/$(2).*.dat $(COV_BUILD)/failed/ \
 			2> /dev/null || true; \
-		echo "$(1) $(2) fail" > $(COV_BUILD)/$(1)/run/$(2).status; \
+		echo "$(1) $(2) $$$$verdict" > $(COV_BUILD)/$(1)/run/$(2).status; \
 	fi
 endef
 
@@ -97,7 +99,8 @@ $(COV_TOP_DIR)/run/$(3).status: $(COV_TOP_BIN)
 	$(call cov_keep,top,$(3),KT_COV_FILE=$(COV_TOP_DIR)/run/$(3) $(COV_TOP_BIN) --test $(1) \
 		--seed 1 --cases $(TOP_CASES) --out $(COV_TOP_DIR)/run/$(3) $(2) \
 		> $(COV_TOP_DIR)/run/$(3).log 2>&1 && \
-		dv/scripts/check_pcap.sh $(COV_TOP_DIR)/run/$(3) >> $(COV_TOP_DIR)/run/$(3).log 2>&1)
+		dv/scripts/check_pcap.sh $(COV_TOP_DIR)/run/$(3) >> $(COV_TOP_DIR)/run/$(3).log 2>&1,\
+		$(TOP_KNOWN_FAIL))
 endef
 
 $(foreach test,$(TOP_TESTS),$(eval $(call cov_top_run,$(test),,$(test))))
