@@ -234,7 +234,7 @@ The fixes belong in the RTL, and no clock or budget was relaxed for them.
      - met
      - proved
    * - ``kt_time``
-     - 67a10b4
+     - d83904b
      - met
      - proved
    * - ``kt_rx_mm_runt_filter``
@@ -344,8 +344,11 @@ keeps its own copy of pipeline stage 4 and holds the CAM, and it registers its d
 for the host sequencer and its pops of the learn queue and of the host sequencer. The
 host sequencer registers ``finished``, and the register block registers the command and
 the counter increments in front of its 48-bit adders. The database's layouts were run
-with ``BUILD=build/fdb``, and those of the MAC Merge units, the host interface, the time
-unit, the runt filter and the buffer manager's meta RAM with ``BUILD=build/relayout``.
+with ``BUILD=build/fdb``, and those of the MAC Merge units, the host interface, the runt
+filter and the buffer manager's meta RAM with ``BUILD=build/relayout``. The time unit's
+layout was run again on d83904b, which keeps the clock's seconds in halves of 24 bits
+(``doc/time.rst``). Its worst setup path at the slow corner is now ``u_ns_q`` to
+``pps_left_q`` of the clock, through the output stage's wrap and the seconds compare.
 
 .. list-table:: Receive MAC Merge, one port (``make pnr-kt_rx_mm``, commit c88fccb)
    :header-rows: 1
@@ -551,27 +554,27 @@ unit, the runt filter and the buffer manager's meta RAM with ``BUILD=build/relay
    * - Run time of placement and routing (min)
      - 2
 
-.. list-table:: Time unit, 6 ports (``make pnr-kt_time``, commit 67a10b4)
+.. list-table:: Time unit, 6 ports (``make pnr-kt_time``, commit d83904b)
    :header-rows: 1
 
    * - Figure
      - Value
    * - Cells
-     - 15,942
+     - 15,866
    * - Macros
      - 0
    * - Area (um2)
-     - 2,131
+     - 2,084
    * - Utilization (%)
      - 47.1
    * - Worst setup slack, ``core_clk``, slow corner (ps)
-     - 229
+     - 664
    * - Worst hold slack, ``core_clk``, slow corner (ps)
-     - 42
+     - 38
    * - Worst setup slack, ``core_clk``, fast corner (ps)
-     - 1,022
+     - 1,053
    * - Worst hold slack, ``core_clk``, fast corner (ps)
-     - 14
+     - 16
    * - Router DRC violations
      - 0
    * - Unrouted nets
@@ -579,7 +582,7 @@ unit, the runt filter and the buffer manager's meta RAM with ``BUILD=build/relay
    * - Equivalence of the routed netlist
      - proved (exit 0)
    * - Run time of placement and routing (min)
-     - 2
+     - 1
 
 .. list-table:: Runt filter, one context (``make pnr-kt_rx_mm_runt_filter``, commit 67a10b4)
    :header-rows: 1

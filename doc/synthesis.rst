@@ -306,15 +306,15 @@ wire and clock tree delay that this view leaves out, every endpoint must keep at
      - 
      - 
      - 0
-   * - ``kt_time``
+   * - ``kt_time``, alone (``make pnr-synth-kt_time``, commit d83904b)
      - 1
-     - 12,630
-     - 3,350
+     - 12,255
+     - 3,247
      - 0
-     - -339
+     - 169
      - 
      - 
-     - 22
+     - 0
    * - ``kt_switch`` (whole)
      - 1
      - 1,040,868
@@ -410,13 +410,22 @@ added.
        contents are an OR over the one-hot match instead of a priority select.
      - 504
 
-In the run of the unit table, 22 endpoints of the time unit miss 2,778 ps, all in the
-seconds arithmetic of its clock (``u_clock``). The worst runs from ``step_sum_q`` through a
-chain of full adders and OR gates to ``ud_sec_carry_q[47]`` (-339 ps). The others end in
-``ud_sec_q``, ``u_sec_next_q`` (from ``carry_q``, -243 ps) and ``step_sec_carry_q``. A carry
-lookahead or one more register stage in the RTL would close them. The time unit's own
-layout meets the core clock with 229 ps after repair (see the layout note), so the miss
-is in this view before repair. One more endpoint keeps less than 150 ps, a writer's
+In the run of the unit table on 67a10b4, 22 endpoints of the time unit missed 2,778 ps,
+all in the seconds arithmetic of its clock (``u_clock``). The worst ran from
+``step_sum_q`` through a chain of full adders and OR gates to ``ud_sec_carry_q[47]``
+(-339 ps). The others ended in ``ud_sec_q``, ``u_sec_next_q`` (from ``carry_q``, -243 ps)
+and ``step_sec_carry_q``. The clock now keeps the seconds in halves of 24 bits (see the time
+note), so no carry chain of the seconds is longer than 26 bits. The whole switch has not
+been synthesized again since, so the row of the time unit above is the unit alone, from
+the synthesis step of its layout (``make pnr-synth-kt_time``) on d83904b, and the row of
+the whole switch still holds the figures of 67a10b4. In that view the unit keeps 169 ps
+before repair, and its worst endpoint is the read data of the two-step FIFO's RAM. The
+clock's own worst endpoint is ``pps_left_q`` (213 ps, from ``u_ns_q`` through the wrap of
+the output stage), and every seconds endpoint keeps more than 232 ps. The same target on
+67a10b4 gave -72 ps, with 6 endpoints missing in the seconds adders. The unit's layout on
+d83904b meets the core clock with 664 ps at the slow corner (see the layout note).
+
+Outside the time unit, one endpoint of that run keeps less than 150 ps, a writer's
 ``free_cell`` in ``kt_bm`` (125 ps, from ``slot_alloc_q``), and the next lowest is the
 good-octet count of ``kt_host`` (188 ps, from ``s_axis_cpu_tkeep``).
 

@@ -256,13 +256,12 @@ The window's request reaches the unit one edge after the AXI4-Lite handshake, at
 is registered there. ``APPLY_INC`` changes the increment that the fraction stage adds at
 ``W+2``, which is the update of ``U(W+4)``, and the nanosecond stage follows at ``W+3``.
 ``APPLY_STEP`` forms the sums of the step with ``D`` and the seconds at ``W+2``,
-normalises them into ``D`` and the seconds stage at ``W+3``, and the output stage uses them
-at ``W+4``. The step pulse follows the
-value through the two bus registers and marks ``now`` after ``W+6``. The step registers
-are read at ``W+2``, and a refused step is decided at ``W+1`` from ``TIME_STEP_NS``.
-The host samples the answer at ``W+2`` and completes the write response before it accepts
-another access, so the next request reaches the unit at ``W+6`` or later and no step
-overlaps the one before.
+normalises them into ``D`` and the seconds stage at ``W+3``, and the output stage uses
+them at ``W+4``. The step pulse follows the value through the two bus registers and marks
+``now`` after ``W+6``. The step registers are read at ``W+2``, and a refused step is
+decided at ``W+1`` from ``TIME_STEP_NS``. The host samples the answer at ``W+2`` and
+completes the write response before it accepts another access, so the next request reaches
+the unit at ``W+6`` or later and no step overlaps the one before.
 
 ``pps`` compares the seconds of the new ``T(n)`` with those of ``T(n-1)`` in the output
 stage and rises at edge ``n``. ``PPS_WIDTH`` is read at the rise, and a new width does not
@@ -273,13 +272,14 @@ The mark period counts from reset. The first mark flips ``mark_toggle`` at the 9
 that samples ``core_rst_n`` high and every 97 edges after that. ``mark`` loads the value
 that ``now`` loads at the same edge.
 
-Synthesized alone for ASAP7 at the slow corner at 6 ports, with half the core period
-outside the unit on its ports to other units, the unit has 12,429 cells, 3,341 of them
-flops, and meets the 2,778 ps clock with 6 ps to spare by the synthesis estimate. The
-synthesis trades spare time for area and reports that a build for speed would have about
-976 ps to spare. There is no make target for this run yet: it used the synthesis step of
-the layout flow by hand, with the unit wrapped by ``syn/layout/flat_ports.py``, because the
-unit has no entry in the layouts of ``make pnr``. No layout has been run.
+Synthesized alone for ASAP7 at the slow corner at 6 ports by the synthesis step of its
+layout (``make pnr-synth-kt_time``), with half the core period outside the unit on its
+ports to other units, the unit has 12,255 cells, 3,247 of them flops. Before repair its
+worst endpoint keeps 169 ps of the 2,778 ps clock, in the read data of the two-step
+FIFO's RAM. The clock's worst is ``pps_left_q`` (213 ps), and every seconds endpoint keeps
+more than 232 ps. With the seconds summed in 48 bits at once the same run gave -72 ps.
+The layout (``make pnr-kt_time``) meets the clock with 664 ps at the slow corner
+(``doc/layout.rst``).
 
 Window timing
 ~~~~~~~~~~~~~
