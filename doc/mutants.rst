@@ -15,7 +15,8 @@ operators (comparison, logic, arithmetic, constant and negation swaps), never to
 arrow of a non-blocking assignment. Each unit's share is half in control logic and half
 in the datapath, 15 rows of each in all. A row leaves the table only if it does not build
 or its line is gone, and later draws only add rows. The time unit came after the first
-draw, and a second draw (the last line of ``draw.sh``) added its four rows. Before that
+draw, and later draws (the last lines of ``draw.sh``) added four rows for the clock and
+two for the local time of the XGMII domains. Before that
 draw the script learned to skip the arrow of a non-blocking assignment behind an ``if``
 or ``else`` on the same line, which it had taken for a comparison.
 
@@ -61,6 +62,9 @@ may be waived, each with its reason in the ``waiver`` column.
    * - ``kt_time``
      - 31 to 34
      - ``test-time``
+   * - ``kt_time_local``
+     - 35, 36
+     - ``test-time_local``
 
 Outcomes
 --------
