@@ -34,6 +34,8 @@ std::vector<uint8_t> with_pcp(std::vector<uint8_t> octets, uint8_t pcp) {
   return octets;
 }
 
+}  // namespace
+
 // SETUP
 
 bool bring_up(Harness& h, bool preempt) {
@@ -80,6 +82,8 @@ bool bring_up(Harness& h, bool preempt) {
   }
   return h.errors() == 0;
 }
+
+namespace {
 
 // Every station sends one broadcast, so the database learns it and every other port sees it.
 void prime(Harness& h) {

@@ -14,6 +14,9 @@ struct TestCase {
 };
 
 const std::vector<TestCase>& test_cases();
+
+// Reset, enable every port and wait for the links, and with preempt verify every link
+bool bring_up(Harness& h, bool preempt);
 const std::vector<TestCase>& time_test_cases();  // the time unit
 
 // Every test, in the order above

@@ -146,45 +146,6 @@ uint64_t wait_locked(Harness& h, uint32_t mask, uint64_t timeout_ns, const std::
 
 // SETUP
 
-bool bring_up(Harness& h, bool preempt) {
-  h.reset_all();
-  if (!regs::wait_init(h, 200000)) {
-    h.error("buffer manager never reported INIT_DONE");
-    return false;
-  }
-  for (unsigned port = 0; port < h.ports(); ++port) {
-    regs::verify_time(h, port, VERIFY_TIME);
-    regs::express_queues(h, port, EXPRESS_CLASSES);
-    h.model().port(port).express_classes = EXPRESS_CLASSES;
-  }
-  regs::apply(h);
-  for (unsigned port = 0; port < h.ports(); ++port) {
-    regs::port_enable(h, port, true);
-    h.model().port(port).enabled = true;
-  }
-  if (!regs::wait_links(h, 100000)) {
-    h.error("links did not come up");
-    return false;
-  }
-  for (unsigned port = 0; port < h.ports(); ++port) h.model().set_link(port, true);
-  if (!preempt) return h.errors() == 0;
-  for (unsigned port = 0; port < h.ports(); ++port) {
-    regs::preemption(h, port, true, true, 0);
-    h.model().port(port).preempt_enable = true;
-    h.side(port).partner.start_verification(PARTNER_VERIFY_WORDS);
-  }
-  bool done = h.run_until(
-      [&] {
-        for (unsigned port = 0; port < h.ports(); ++port) {
-          if (h.side(port).partner.verify_state() != VerifyState::Succeeded) return false;
-        }
-        return true;
-      },
-      VERIFY_WAIT_NS);
-  if (!done) h.error("a partner's verification of the switch did not succeed");
-  return h.errors() == 0;
-}
-
 // Every station sends one frame that floods, so that unicast to it is learned
 void prime(Harness& h) {
   for (unsigned port = 0; port < h.ports(); ++port) {
