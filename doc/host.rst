@@ -344,9 +344,10 @@ assertion was removed.
 
 Synthesized alone for ASAP7 at the slow corner, with 500 ps of input and output delay, the
 unit has 12,356 cells, 3,944 of them flops, and meets the 2,778 ps clock with 137 ps to
-spare by the synthesis estimate. No layout has been run. The longest path is the reset
-fanout to the entry queue. These figures were taken before the second metadata beat, the
-wider cell slots and the time window were added, and have not been measured again.
+spare by the synthesis estimate. The longest path is the reset fanout to the entry queue.
+These figures were taken before the second metadata beat, the wider cell slots and the
+time window were added, and have not been measured again. The unit's layout on the
+current RTL meets both corners (``make pnr-kt_host``, ``doc/layout.rst``).
 
 Limits
 ------
