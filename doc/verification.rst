@@ -736,7 +736,7 @@ A test that fails on the design is listed in ``TOP_KNOWN_FAIL`` in
 ``dv/tb/top/test.mk``. It still runs and prints ``RESULT KNOWN-FAIL`` without failing the
 target. The list holds ``time_rx_stamps``, whose relock after a step takes longer than
 40 us when an XGMII clock is 100 ppm slow (see the time section). Every other run passes,
-and ``smoke`` passes on every start-state seed from 1 to 16.
+and ``smoke`` passes on the start-state seeds 1 to 6 that CI runs.
 
 ``reset_bursts`` (seeds 1 to 7) and ``core_reset_bursts`` (seeds 1 to 3) did not show the
 reset handshake failure that the formal proof found in the earlier clock-crossing FIFO, and
