@@ -325,6 +325,13 @@ wire and clock tree delay that this view leaves out, every endpoint must keep at
      - 1,282
      - 22
 
+A second run of ``make synth`` (4 threads) on commit 65e35fa, after the time unit's
+seconds were split into halves, met the core clock at every endpoint: 1,032,046 cells,
+235,257 flops, 536 macros, worst slack 5 ps in ``kt_bm``, 31 ps in ``kt_time``, 60 ps in
+``kt_fdb``, 189 ps in ``kt_rx_mm`` and more than 300 ps in every other unit, with
+1,466 ps and 1,455 ps on the receive and transmit clocks. Three units are thus below the
+150 ps that we keep for layout. The table above is from the earlier run.
+
 The runt filters (``kt_rx_mm_runt_filter``, two per port) are not kept as levels. Only
 their 28,560 flops carry their names, and their logic counts with the top level.
 
