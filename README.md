@@ -3,19 +3,23 @@
 Krabi-TSN is a six-port 10 Gb/s time-sensitive Ethernet switch IP in SystemVerilog for the
 zonal gateway of a vehicle. It is a store-and-forward switch with a 1 MiB shared buffer, and
 every port has an IEEE 802.3br MAC Merge sublayer, so an express frame can cut a preemptable
-frame on the wire and the receiver reassembles it. This is the first release's scope:
-the whole switch end to end at full size with strict-priority egress. The time unit, gate
-control lists, shapers, stream policing and FRER come in later releases.
+frame on the wire and the receiver reassembles it.
+
+This tree holds release 1.0, the whole switch end to end at full size with strict-priority
+egress, and the time unit of release 2 (PTP clock, frame stamps at the SMD, two-step
+FIFO, pps). Gate control lists, guard-band HOLD, length-aware gating and shapers (the rest
+of release 2), and stream policing, FRER and the power work (release 3) are not built yet.
 
 ```
-XGMII rx -> FIFO -> kt_rx_mm -+-> express words --+-> kt_bm cell writers -> data RAM (4 banks)
-                              +-> pMAC words -----+        |                    |
-                                      |                    | frame end          | cell reads
-                                      v                    v                    v
-                                kt_classifier <-> kt_fdb  enqueue <- decision  readers -> kt_tx_mm -> FIFO -> XGMII tx
-                                      |____________________^                    ^
-                                                            kt_egress_sched ----+ (dequeue, HOLD)
+XGMII rx -> FIFO -> kt_rx_mm -> runt filter -+-> express words --+-> kt_bm cell writers -> data RAM (4 banks)
+   (local time, stamps)                      +-> pMAC words -----+        |                    |
+                                                     |                    | frame end          | cell reads
+                                                     v                    v                    v
+                                               kt_classifier <-> kt_fdb  enqueue <- decision  readers -> kt_tx_mm -> FIFO -> XGMII tx
+                                                     |____________________^                    ^     (local time, two-step stamps)
+                                                                           kt_egress_sched ----+ (dequeue, HOLD)
 AXI4-Lite -> kt_host -> register bus to every unit;  AXI4-Stream <-> kt_host <-> CPU context and stream
+kt_time: PTP clock -> time bus and marks to every MAC Merge unit; two-step FIFO <- kt_tx_mm; pps
 ```
 
 ## Features
@@ -28,6 +32,8 @@ AXI4-Lite -> kt_host -> register bus to every unit;  AXI4-Stream <-> kt_host <->
   reassembly side by side and discards a reassembly on any gap.
 - Clock-crossing FIFOs whose reset handshake survives resets of either side at any time,
   however short or frequent (`doc/rx_mm.rst`, `doc/fifo_reset_model.rst`).
+- A runt filter on every receive context, so frames of fewer than 60 stored octets never
+  reach the classifier or the buffer, however fast they come.
 - Port control with the verification state machine, link state from the fault sequences,
   and the MAC Merge and MAC counters.
 - Classifier with VLAN and PCP to eight traffic classes, link-local, LLDP and PTP traps.
@@ -35,8 +41,14 @@ AXI4-Lite -> kt_host -> register bus to every unit;  AXI4-Stream <-> kt_host <->
   learning, aging and hitless host writes.
 - Shared buffer of 16,384 cells of 64 octets (4,096 to 16,384) in four single-port banks,
   with per-port and per-class admission, multicast by reference count and express and
-  pMAC writers of one port working at once.
+  pMAC writers of one port working at once. Each frame keeps a 64-bit meta word (its
+  receive stamp, or the CPU's control beat) beside its first cell.
 - Strict-priority egress with eight queues per port, each marked express or preemptable.
+- Time unit (`doc/time.rst`): PTP clock with a fractional-nanosecond increment, rate
+  change and step at a stated cycle and atomic reads, a local time in every XGMII domain
+  locked to it by a tracking loop (`doc/time_local.rst`), receive stamps at the SMD to the
+  CPU in a second metadata beat, transmit stamps of frames that the CPU flags for two-step
+  in a 16-entry FIFO with its interrupt, and a `pps` output.
 - AXI4-Lite registers with shadow copies applied together, a register bus whose requests
   carry a tag so that a late answer is discarded and counted, a 64-bit AXI4-Stream CPU
   port and a level interrupt. Software sees the block through `include/kt_switch_regs.h`.
@@ -48,20 +60,41 @@ design review with its cases in `doc/design_review.rst`.
 
 | Figure | Target | Result | Measured by |
 | --- | --- | --- | --- |
-| Express frame port to port, every egress busy with 1,522-octet preemptable frames | 600 ns | worst 283.4 ns over 72 frames | `make test-top` (latency) |
+| Express frame port to port, every egress busy with 1,522-octet preemptable frames | 600 ns | worst 295.0 ns over 72 frames | `make test-top` (latency) |
 | Line rate, six ports, uniform unicast, without and with preemption | zero loss | 0 drops, frame sizes 64 to 1,522 in a stride | `make test-top` (line_rate, line_rate_preempt) |
-| Same, every frame size from 64 to 1,522 | zero loss | 0 drops over 8,784 frames, without and with preemption | `make test-top-full` (outside CI) |
+| Same, every frame size from 64 to 1,522 | zero loss | 0 drops over 8,784 frames, without and with preemption, on an earlier commit | `make test-top-full` (outside CI) |
 | Reassembly under injected faults | no bad frame delivered, counters equal to the model | met | `make test-top` (reassembly, corners), `make test-rx_mm` |
 | Verification against a repeater that drops preemptable mPackets | preemption never active | met | `make test-top` (bad_repeater) |
-| Line and branch coverage of the RTL | 90% per unit | 98.7% of lines and 97.7% of branches over the design, every unit at least 95.4% and 91.1% | `make coverage` |
+| Timestamps against the model | within 0.8 ns | worst 0.137 ns over 144 stamps of the scheduled workload, 0.473 ns with XGMII clocks 100 ppm off, rate changes and steps, 0.074 ns for two-step stamps | `make test-top` (time_workload, time_rx_stamps, time_two_step) |
+| pps against the model's second boundaries | within one core cycle | every edge in the first core cycle after the boundary | `make test-top` (time_pps) |
+| Local time of an XGMII domain, locked | within 0.4 ns, lock in 40 us | worst 0.344 ns, lock in 31.6 us; relock after a step with clocks 100 ppm off takes up to 64 us (known issue) | `make test-time_local`, `make test-top` (time_resets, time_rx_stamps) |
+| Line and branch coverage of the RTL | 90% per unit | 98.9% of lines and 98.0% of branches over the design, every unit at least 96.1% and 92.4% | `make coverage` |
 | Cover points of the test plan | every point hit | 71 of 71 | `make coverage` |
 | Protocol models | no error | MAC Merge 76,263 and 62,399 states, FIFO reset handshake 418,947 states, no error | `make model` (outside CI) |
-| Core clock at the slow corner, full size, before layout | 2,778 ps | every endpoint met, worst slack 184 ps | `make synth` (outside CI) |
-| Cells, flops and macros, full size | | 781,673 cells, 171,503 flops, 408 macros | `make synth` (outside CI) |
-| Layout, unit by unit, both corners, equivalence of the routed netlist | no miss | 8 of 17 layouts met and proved | `make pnr` (outside CI) |
+| Core clock at the slow corner, full size, before layout | 2,778 ps, 150 ps kept for layout | every endpoint met, worst slack 5 ps (buffer manager), time unit 31 ps, database 60 ps | `make synth` (outside CI) |
+| Cells, flops and macros, full size | | 1,032,046 cells, 235,257 flops, 536 macros | `make synth` (outside CI) |
+| Layout, unit by unit, both corners, equivalence of the routed netlist | no miss | 18 of 22 layouts met and proved, the allocator met with its equivalence not decided, 3 miss | `make pnr` (outside CI) |
+| Gate-level reset from X, and a top-level test on the netlist | every control output known, test passes | reset passes over 8 start seeds of the FIFO handshake flops (2 ports), smoke (2 ports) and express latency (3 ports, worst 308.6 ns) pass | `make gls` (outside CI) |
 
 Synthesis figures per unit are in `doc/synthesis.rst`, layout figures in `doc/layout.rst`,
 coverage in `doc/coverage.rst` and proofs in `doc/formal.rst`.
+
+## Release 1.0
+
+Release 1.0 is release 1 with its sign-off runs. The whole switch is synthesized and timed
+at full size (`make synth`). Its units are laid out one by one from one config and SDC per
+layout (`make pnr`): each per-port unit once for its six instances, the buffer manager's
+blocks at 4,096 cells and its register block at 4 ports, and the database's lookup
+pipeline as one way standing for four and the stages around them. `doc/layout.rst` lists
+the layouts that make up the release. Each routed netlist is checked for equivalence, and
+the gate-level checks run on the smallest builds (`make gls`). The whole switch and the
+buffer manager at 16,384 cells are not laid out. The release's misses are in the known
+issues below, each with its figure. None of the known issues is a data corruption or a
+hang.
+
+Of the 22 layouts, 18 meet both corners with their routed netlists proved equal to the
+RTL. The buffer manager's allocator meets both corners, but its equivalence check was not
+decided. Its cell RAM, egress block and meta RAM miss (known issues).
 
 ## Tests
 
@@ -74,17 +107,18 @@ make lint test elab formal mutants coverage
 - `lint`: Verilator `-Wall` and slang on the shipped builds (default, 2 ports with 4,096
   cells, 8 ports).
 - `test`: the self-checking unit testbenches (`kt_rx_mm`, `kt_tx_mm`, `kt_fdb`, `kt_bm`
-  with the scheduler, `kt_classifier` with the database, `kt_host`), the package
-  code-distance test, the MAC Merge model's own test, the RAM wrappers in both their array
-  and macro forms, and the top-level tests with six link partners built from the C++
-  reference model. Assertions are on in every run.
+  with the scheduler, `kt_classifier` with the database, `kt_host`, `kt_time`,
+  `kt_time_local`), the package code-distance test, the own tests of the MAC Merge and PTP
+  models, the RAM wrappers in both their array and macro forms, and the top-level tests
+  with six link partners built from the C++ reference model, the time tests among them.
+  Assertions are on in every run.
 - `elab`: synthesis lint of the whole design for latches, loops, and undriven or multiply
   driven nets.
 - `formal`: SymbiYosys proofs at small sizes of the descriptor queues, the reference
   counts, the marking-change rule, the classifier's decision order and the clock-crossing
   FIFO, and a seeded simulation of each proof harness with the same assertions
   (`doc/formal.rst`).
-- `mutants`: the 30 drawn one-line faults, each run against its test (`doc/mutants.rst`).
+- `mutants`: the 36 drawn one-line faults, each run against its test (`doc/mutants.rst`).
 - `coverage`: line and branch coverage of the unit and top-level runs, and the cover points
   of the test plan (`doc/coverage.rst`).
 
@@ -93,8 +127,9 @@ known issue is reported as a known failure and does not fail the run. CI prints 
 per target and per mutant and closes with the count of those passed and failed. Outside
 CI, `make model` runs the Murphi models of the MAC Merge protocol and of the FIFO reset
 handshake, `make synth` synthesizes the full-size design, `make pnr` lays out each unit
-(`doc/layout.rst`), `make gls` runs the gate-level checks of the smallest build, and
-`make test-top-full` sweeps every frame size. The flow tools and the commands that call
+(`doc/layout.rst`), `make gls` runs the gate-level checks of the smallest builds,
+`make test-top-full` sweeps every frame size and `make test-time_local-sweep` sweeps the
+local time over clock offsets and phases. The flow tools and the commands that call
 them are described in `tools/README.rst`.
 
 CI installs zlib, scapy, tshark and rumur from Debian's packages.
@@ -104,45 +139,62 @@ CI installs zlib, scapy, tshark and rumur from Debian's packages.
 Each line is a missed target, a feature not yet built, a check not yet met or a weakness
 found by a test, a proof or a reading of the design.
 
-- Release 2 and 3 features are not built: the time unit, gate control lists, guard-band
-  HOLD, length-aware gating, credit-based shapers, streams with gates and meters, FRER and
-  the power work. Their targets (gate changes within one core cycle, timestamps within
-  0.8 ns, duplicate elimination, the idle toggle ratio) are not measured. The rules for the
-  second review's cases on gating (R2-2, R2-3 in `doc/design_review.rst`) are written in
-  `doc/sched.rst` for that release.
+- Release 2 is not finished: gate control lists, guard-band HOLD, length-aware gating with
+  commit at start and credit-based shapers are not built, so the gate target (gate
+  changes and HOLD within one core cycle of schedule, no preemptable octet in an express
+  window) is not measured. The rules for the second review's cases on gating (R2-2, R2-3
+  in `doc/design_review.rst`) are written in `doc/sched.rst`. Release 3 (streams with
+  gates and meters, FRER, the power work) is not started.
 - Layout (`make pnr`, `doc/layout.rst`) is done unit by unit, with each port between units
-  given half the core period. Eight layouts meet both corners with the routed netlist
-  proved equal to its RTL: receive and transmit MAC Merge, port control, scheduler, host,
-  the database's learn queue, and the buffer manager's register block (at 4 ports) and
-  enqueue engine. The classifier meets timing, but its equivalence check was not decided.
-  Seven blocks miss setup, most on a path that runs straight from an input to an output
-  and needs a register: buffer manager writer (-129 ps), admission (-249 ps), allocator
-  (-388 ps, estimate after global routing, with DRC violations), cell RAM (-159 ps,
-  estimate), and the database engine (-620 ps), host block (-202 ps) and register block
-  (-185 ps). The buffer manager's egress block left about 3,000 DRC violations. The
-  database's lookup pipeline, the 16,384-cell buffer manager and the whole switch have no
-  layout. Release 1.0 is therefore not signed off.
-- The gate-level reset check from X (`make gls`, gls-reset) passed before the FIFO reset
-  handshake was rebuilt and now fails: `xgmii_txc` stays unknown. The request flop of each
-  FIFO side is deliberately not reset, because a reset that cuts a request short breaks
-  the handshake (the FIFO proof fails at step 25 with it reset). The handshake converges
-  from either value of that flop in hardware, and the proof and the model start from any
-  value, but a four-state simulation from X never resolves it. The gate-level smoke test
-  (gls-top) passes on the netlist with the rebuilt FIFO.
-- Gate-level simulation covers only the synthesized netlist of the smallest build (2 ports,
-  4,096 cells), with no timing and no bound checkers. The routed netlists and the full size
-  are not simulated. The express latency test does not run at 2 ports.
-- Timing at 360 MHz, slow corner, before layout: every endpoint meets the core clock with at
-  least 150 ps (`make synth`), but a unit's worst slack moves by up to about 380 ps from run
-  to run. The synthesis estimate of the layout gives 124 ps on the path from the buffer
-  manager's `init_done` to the host's CPU frame slots.
+  given half the core period. Three blocks of the buffer manager miss after two attempts
+  each. The cell RAM's global routing does not finish, because a bank's read and write
+  buses do not fit its channel (6,330 nets across 5,188 tracks). The egress block leaves
+  2,957 router DRC violations and -379 ps of hold after global routing, because on its
+  279 um die the clock tree reaches the registers up to 567 ps late. The meta RAM (32
+  macros at 4,096 cells) leaves 2,484 router DRC violations, with 334 ps of setup slack
+  after global routing. The allocator meets both corners, but the equivalence check of
+  its routed netlist stopped undecided after 3,365 s. The writer's layout predates a
+  one-line change of its free path. The whole switch and the buffer manager at 16,384
+  cells have no layout, and the time mark's bound is checked inside each MAC Merge
+  layout only, not on the wire from the time unit.
+- Timing at 360 MHz, slow corner, before layout (`make synth`): every endpoint meets the core clock, but the buffer manager (5 ps),
+  the time unit (31 ps) and the database (60 ps) keep less than the 150 ps that we hold back
+  for layout, and a cell writer's free path had 125 ps in the run before. A
+  unit's worst slack moves by up to about 380 ps from run to run.
+- After a step of the PTP clock, a local time whose XGMII clock is 100 ppm slow (about
+  20 ppm from the PTP rate of the testbench's core clock) locks again only after 50 to
+  64 us, against 40 us. `time_rx_stamps` of `make test-top` fails on this and is listed as
+  a known failure. Its stamps stay within 0.5 ns. Near that clock ratio the fixed mark
+  period of 97 core cycles lets the loop's catch phase repeat every ten marks, and in
+  `make test-time_local-sweep` (outside CI) the local time error reaches 0.63 ns in 9 of
+  80 runs, also listed as known failures. Marks at a varying period would remove this.
+- A domain learns of a step only from its next time mark, so stamps taken up to 97 core
+  cycles after a step carry the old time without the UNCERTAIN flag (`doc/time.rst`). A
+  step below the 8 ns capture limit does not unlock a domain.
+- A frame flagged for two-step that finds the transmit tag queue of its port full (four
+  frames stamped and not yet paired) gets no two-step entry, and nothing counts it.
+- The receive and transmit stamps refer the local time to the pins with a constant of zero,
+  because the pad and clock tree delays are known only from a layout of the whole switch.
+- The FIFO's request and acknowledge flops and its handshake synchronizers are not reset,
+  the one exception to the rule that control state is reset, because a reset that cuts a
+  request short breaks the handshake. A reset of the request that a four-state simulation
+  could resolve failed the Murphi model. At power-up the resets of both sides of a FIFO
+  must overlap for at least 40 cycles of the slower clock (`doc/interface.rst`), and the
+  gate-level reset check starts these flops at 0 or 1 over eight seeds and every other
+  flop at X.
+- Gate-level simulation covers the synthesized netlists of 2 ports (smoke, reset from X)
+  and 3 ports (express latency) with 4,096 cells, with no timing and no bound checkers.
+  The routed netlists and the full size are not simulated.
+- The layout equivalence checks of the classifier take the reference's reads past the end
+  of an array as any value, so they say nothing about such reads (`doc/layout.rst`).
 - The CPU port holds each frame start until 38 cycles after the third (or last) word of
   the frame before, so the classifier's CPU record queue cannot overflow (`doc/host.rst`).
   Short CPU frames are thus limited to 8.8 million a second. `formal-classifier-cpu_burst`
   proves this for three CPU frames at 2 ports, bounded at 30 steps. The argument for later
   times and for 3 to 8 ports is written, not proved.
-- The classifier's port record queues (depth 2) rest on an average-rate argument. With short
-  frames at 8 ports they have not been shown safe against overflow.
+- The classifier's port record queues (depth 2) are safe by a bound on the records offered
+  (`doc/classifier.rst`), which rests on the runt filter, and are tested with back-to-back
+  runts on every port at 6 and 8 ports (`runt_burst`). It is not proved.
 - The classifier's bounded decision time is checked only in simulation. The bounded proof
   `formal-classifier-bmc` stops at depth 24, shorter than the bound.
 - The register bus tag is one bit per window, so an answer that comes after two further
@@ -157,10 +209,7 @@ found by a test, a proof or a reading of the design.
   the FIFO to bounded depths and the reference counts in full (`doc/formal.rst`). The FIFO
   with resets at any edge is proved to 54 steps, which covers the power-up handshake and a
   second reset anywhere in it but not several complete handshakes. Later resets rest on the
-  Murphi model (`make model`, `doc/fifo_reset_model.rst`).
-- The FIFO's request and acknowledge flops and its handshake synchronizers are not reset,
-  so that a reset never cuts a request short. At power-up the resets of both sides of a
-  FIFO must overlap for at least 40 cycles of the slower clock (`doc/interface.rst`).
+  Murphi model (`make model`, `doc/fifo_reset_model.rst`). The time unit has no proof.
 - Mutants: two rows are waived with reasons (19 and 21) and one is proved equivalent
   (10), see `doc/mutants.rst`.
 - The six link partners and the switch's expected values share one C++ MAC Merge model,
