@@ -161,3 +161,32 @@ on the current design is kept in the known-issues list in the README.
      - The host pads CPU frames shorter than 60 octets with zeros before the injection
        context, and the stored length includes the padding.
      - ``test-top`` forwarding (58-octet CPU frame)
+
+Cases found after the reviews
+-----------------------------
+
+A test later showed a case that neither review had worked through. The fix changed the
+plan, so it is kept here in the same form.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T-1
+     - Every port receives back-to-back runts of 12 to 19 octets with a one-octet gap. Each
+       is a frame start, one every 2.3 core cycles per port, while the classifier serves
+       one header record every two cycles. A port's record queue of two overflows, a
+       record is lost, and the context's later frames take the decisions of the frames
+       after them.
+     - high
+     - A runt filter on each receive context holds a frame until 64 octets or its end and
+       drops frames of fewer than 60 stored octets before the classifier and the buffer
+       manager, so starts are at least 21 core cycles apart on a port
+       (``doc/rx_mm.rst``, ``doc/classifier.rst``).
+     - ``test-top`` runt_burst at 6 and 8 ports; record loss assertion in
+       ``kt_classifier_chk``; no-runt assertion in ``kt_rx_mm_runt_filter_chk``
