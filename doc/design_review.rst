@@ -172,7 +172,7 @@ plan, so it is kept here in the same form.
    :header-rows: 1
    :widths: 6 30 8 30 26
 
-   * - id
+   * - Id
      - Failing case
      - Severity
      - Fix
