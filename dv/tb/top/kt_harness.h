@@ -162,6 +162,7 @@ class Harness {
 
   // TIME
   uint64_t now_ps() const { return scheduler_.now(); }
+  bool stopped() const { return stopped_; }  // the design stopped the simulation
   uint64_t core_cycles() { return scheduler_.clock(core_clock_).cycles; }
   void run_ns(uint64_t ns);
   bool run_until(const std::function<bool()>& done, uint64_t timeout_ns);

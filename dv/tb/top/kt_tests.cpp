@@ -2266,7 +2266,7 @@ bool test_verification(Harness& h) {
   std::set<uint32_t> states_seen;
   auto watch = [&](uint64_t ns) {
     uint64_t end = h.now_ps() + ns * 1000;
-    while (h.now_ps() < end) states_seen.insert(state_of(status()));
+    while (h.now_ps() < end && !h.stopped()) states_seen.insert(state_of(status()));
   };
 
   // Preemption off: held in INIT_VERIFICATION, initial

@@ -134,7 +134,7 @@ uint32_t all_locked(Harness& h) {
 uint64_t wait_locked(Harness& h, uint32_t mask, uint64_t timeout_ns, const std::string& what) {
   uint64_t start = h.now_ps();
   uint32_t status = 0;
-  while (h.now_ps() - start < timeout_ns * 1000) {
+  while (h.now_ps() - start < timeout_ns * 1000 && !h.stopped()) {
     status = h.read(time_address(time_reg::STATUS));
     if ((status & mask) == mask) return (h.now_ps() - start) / 1000;
     h.run_ns(200);
@@ -520,7 +520,8 @@ uint64_t step_and_relock(Harness& h, unsigned* round, const std::string& what, i
   uint32_t mask = all_locked(h);
   uint32_t status = 0;
   uint32_t late = 0;  // still unlocked at the lock time
-  while ((status & mask) != mask && h.now_ps() - step_ps < 2 * LOCK_TIME_NS * 1000) {
+  while ((status & mask) != mask && h.now_ps() - step_ps < 2 * LOCK_TIME_NS * 1000 &&
+         !h.stopped()) {
     h.run_ns(200);
     status = h.read(time_address(time_reg::STATUS));
     if (h.now_ps() - step_ps <= LOCK_TIME_NS * 1000) late = mask & ~status;
@@ -792,7 +793,8 @@ bool test_time_resets(Harness& h) {
     uint32_t unlocked = mask;
     size_t tx_log_before = h.tx_stamp_log().size();
     uint64_t frames_due_ps = release_ps;
-    while (unlocked != 0 && h.now_ps() - release_ps < 2 * LOCK_TIME_NS * 1000) {
+    while (unlocked != 0 && h.now_ps() - release_ps < 2 * LOCK_TIME_NS * 1000 &&
+           !h.stopped()) {
       if (h.now_ps() >= frames_due_ps) {
         ptp_to_cpu(h, port, true, 72);
         h.inject(two_step_control(1u << tx_port, EXPRESS_CLASS, tag++),
