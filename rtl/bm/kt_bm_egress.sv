@@ -432,6 +432,8 @@ module kt_bm_egress #(
   end
 
   assign sched.frame_done = done_q;
+  assign sched.frame_start = '0;
+  assign sched.frame_refused = '0;
   assign init_done        = desc_ready && count_ready;
 
 endmodule

@@ -14,12 +14,14 @@ interface kt_cell_if;
   logic [WORD_W-1:0]        meta;       // with first: the frame's meta word
   logic [CELL_W-1:0]        data;       // octet 0 in bits 7:0
   logic                     credit;     // sink: one held cell released
-  logic                     done;       // sink: a frame finished on the wire or was dropped
+  logic                     start;      // sink: the head frame started
+  logic                     refuse;     // sink: the head frame was refused at its start
+  logic                     done;       // sink: a started frame finished on the wire or was dropped
 
   modport src(output valid, output abort, output first, output last, output bytes,
               output frame_len, output src_port, output tclass, output reason, output meta,
-              output data, input credit, input done);
+              output data, input credit, input start, input refuse, input done);
   modport snk(input valid, input abort, input first, input last, input bytes, input frame_len,
               input src_port, input tclass, input reason, input meta, input data, output credit,
-              output done);
+              output start, output refuse, output done);
 endinterface

@@ -13,6 +13,13 @@ interface kt_mm_if;
 
   // scheduler to transmit
   logic                     hold;            // MM_CTL HOLD while 1, RELEASE while 0
+  logic [1:0]               start_ok;        // eMAC, pMAC: the picked frame may start now
+
+  // transmit to scheduler
+  logic [1:0][LEN_W:0]      wait_octets;     // eMAC, pMAC: octets before a frame could start
+  logic                     sent_busy;       // an mPacket of sent_class is in progress
+  tclass_t                  sent_class;
+  logic [BYTES_W-1:0]       sent_octets;     // octets issued this cycle for sent_class
 
   // receive MAC Merge to port control, core domain
   rx_events_t               rx_ev;
@@ -32,7 +39,9 @@ interface kt_mm_if;
   modport rx(input rx_enable, output rx_ev, output rx_ready, output rx_clock_ok,
              output local_fault, output remote_fault);
   modport tx(input tx_enable, input preempt_active, input add_frag_size, input verify_req,
-             input response_req, input send_remote_fault, input hold, output tx_ev,
-             output tx_ready);
-  modport sched(output hold);
+             input response_req, input send_remote_fault, input hold, input start_ok,
+             output tx_ev, output tx_ready, output wait_octets, output sent_busy,
+             output sent_class, output sent_octets);
+  modport sched(output hold, output start_ok, input preempt_active, input add_frag_size,
+                input wait_octets, input sent_busy, input sent_class, input sent_octets);
 endinterface

@@ -239,6 +239,39 @@ package kt_pkg;
   // Octet time on the XGMII pins, 0.8 ns, in fractions of a nanosecond
   localparam logic [FRAC_W-1:0] OCTET_TIME_FRAC = 32'hCCCC_CCCD;
 
+  // SCHEDULE TIME
+  // The scheduler works in whole nanoseconds of PTP time, seconds * 10^9 + ns, which stays
+  // below 2^64 for the next five centuries.
+  localparam int unsigned SCHED_TIME_W = 64;
+  typedef logic [SCHED_TIME_W-1:0] sched_time_t;
+  localparam sched_time_t SCHED_TIME_NEVER = '1;  // no close or window in sight
+
+  // Worst time from a frame start in the transmit MAC Merge to its first octet on the pins
+  localparam int unsigned TX_LEAD_NS = 112;
+
+  // GATE CONTROL LISTS
+  localparam int unsigned GCL_DEPTH_MAX = 256;
+  localparam int unsigned GCL_INTERVAL_W = 32;  // ns
+  localparam int unsigned GUARD_BAND_W = 12;  // ns
+  localparam int unsigned LOOKAHEAD_ENTRIES = 8;
+
+  typedef enum logic [1:0] {
+    GCL_SET_GATES       = 2'd0,
+    GCL_SET_AND_HOLD    = 2'd1,
+    GCL_SET_AND_RELEASE = 2'd2
+  } gcl_op_e;
+
+  typedef struct packed {
+    gcl_op_e                   op;
+    logic [NUM_CLASSES-1:0]    gates;     // bit c set: gate of class c open
+    logic [GCL_INTERVAL_W-1:0] interval;
+  } gcl_entry_t;
+
+  // CREDIT-BASED SHAPERS
+  localparam int unsigned CBS_PER_PORT = 2;
+  localparam int unsigned CBS_CREDIT_W = 32;  // signed bits, 12 fraction bits
+  localparam int unsigned CBS_CREDIT_FRAC_W = 12;
+
   // MAC MERGE EVENTS
   // Pulses from the receive MAC Merge to port control, one frame end per cycle at most.
   typedef struct packed {

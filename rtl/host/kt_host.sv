@@ -282,6 +282,9 @@ module kt_host
       .frame_aborted    (to_cpu_abort)
   );
 
+  assign cpu_stream.start  = 1'b0;
+  assign cpu_stream.refuse = 1'b0;
+
   kt_host_cpu_in u_cpu_in (
       .core_clk         (core_clk),
       .core_rst_n       (core_rst_n),

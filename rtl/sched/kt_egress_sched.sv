@@ -41,6 +41,7 @@ module kt_egress_sched #(
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_hold
     assign mm[port].hold = hold[port];
+    assign mm[port].start_ok = 2'b11;
   end
 
   // ELIGIBLE QUEUES

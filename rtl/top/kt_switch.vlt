@@ -16,3 +16,12 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kt_cell_if.sv" -match "*meta*"
 // the core time or the step pulse of the time bus yet.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kt_time_if.sv" -match "*now*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kt_time_if.sv" -match "*step*"
+// Commit at start and the gate checks are being wired: frame starts, refusals, start
+// permits and the transmit reports are driven, and not yet read.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kt_cell_if.sv" -match "*start*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kt_cell_if.sv" -match "*refuse*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kt_mm_if.sv" -match "*start_ok*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kt_mm_if.sv" -match "*wait_octets*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kt_mm_if.sv" -match "*sent_*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kt_sched_if.sv" -match "*frame_start*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kt_sched_if.sv" -match "*frame_refused*"

@@ -428,5 +428,9 @@ module kt_tx_mm
   end
 
   assign mm.tx_ready = tx_ready;
+  assign mm.wait_octets = '0;
+  assign mm.sent_busy = 1'b0;
+  assign mm.sent_class = '0;
+  assign mm.sent_octets = '0;
 
 endmodule

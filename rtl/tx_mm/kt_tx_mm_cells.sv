@@ -195,5 +195,7 @@ module kt_tx_mm_cells
 
   assign cells.credit = credit_q;
   assign cells.done   = done_q;
+  assign cells.start  = 1'b0;
+  assign cells.refuse = 1'b0;
 
 endmodule

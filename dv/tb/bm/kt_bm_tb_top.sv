@@ -117,6 +117,8 @@ module kt_bm_tb_top #(
 
     assign stream_if[index].credit = snk_credit[index];
     assign stream_if[index].done = snk_done[index];
+    assign stream_if[index].start = 1'b0;
+    assign stream_if[index].refuse = 1'b0;
     assign cell_valid[index] = stream_if[index].valid;
     assign cell_abort[index] = stream_if[index].abort;
     assign cell_first[index] = stream_if[index].first;

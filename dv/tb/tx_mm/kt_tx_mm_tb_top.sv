@@ -120,6 +120,7 @@ module kt_tx_mm_tb_top
   assign mm_if.response_req = response_req;
   assign mm_if.send_remote_fault = send_remote_fault;
   assign mm_if.hold = hold;
+  assign mm_if.start_ok = 2'b11;
   assign mm_if.rx_enable = 1'b0;
   assign tx_ready = mm_if.tx_ready;
 
