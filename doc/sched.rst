@@ -3,16 +3,269 @@ Egress scheduler
 
 ``kt_egress_sched`` chooses the next frame of each egress stream. Each port has eight
 queues, one per traffic class, and each queue is marked express or preemptable. The eMAC
-stream of a port serves its express queues and the pMAC stream its preemptable ones, always
-the non-empty queue of the highest class (class 7 first). The CPU port has eight queues and
-one stream, which serves all of them by class. In release 1 the scheduler also drives
-MM_CTL HOLD of each port from a register. Gate control lists, the guard band, length-aware
-gating and the credit-based shapers come in release 2.
+stream of a port serves its express queues and the pMAC stream its preemptable ones. It
+picks the highest class (class 7 first) among the queues that are non-empty, whose gate is
+open, whose head frame fits before its gate closes, and whose shaper allows it. The CPU
+port has eight queues and one stream, which serves them by class alone. Every port has a
+gate control list that sets its eight gates and MM_CTL HOLD over PTP time, and two
+credit-based shapers.
+
+A frame leaves its queue when it starts, not when it is picked. The pick hands the head
+frame to the stream's reader in the buffer manager, which fetches its first cells. The
+transmit MAC Merge checks the frame again when it is about to start it, and either starts
+it or refuses it. A refused frame stays at the head of its queue and the stream picks
+again.
+
+Schedule time
+-------------
+
+The scheduler works in whole nanoseconds of PTP time, ``sched_time_t`` (64 bits, seconds
+times 10^9 plus nanoseconds, fraction dropped). One converter turns ``now`` of the time
+bus into this form for every port. A base time written by software as seconds and
+nanoseconds is converted once when its list is armed. All later sums and comparisons are
+plain binary, so entry times carry no rounding.
+
+We write ``T(n)`` for the PTP time after core edge ``n`` (``doc/time.rst``) and say that a
+scheduled time ``S`` is *reached* at the first core edge ``n`` with ``T(n) >= S``. Every
+gate change, HOLD edge and timed apply below takes effect at the edge at which its time is
+reached, so it is seen on the outputs in the cycle after that edge. The time bus is two
+cycles late and the converter adds its own stages, so the walker compares against a time
+advanced by the increment that it measures between consecutive values of ``now``. Tests
+allow one core cycle either way.
+
+Gate control lists
+------------------
+
+Each port has two banks of ``GCL_DEPTH`` entries (16 to 256, default 256) in one RAM
+behind the RAM wrapper. One bank is operational and the other administrative. An entry
+holds the eight gate states (bit ``c`` set: the gate of class ``c`` is open), an operation
+and an interval in nanoseconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Code
+     - Effect
+   * - ``SET_GATES``
+     - 0
+     - Sets the gate states.
+   * - ``SET_AND_HOLD``
+     - 1
+     - Sets the gate states and starts an express window.
+   * - ``SET_AND_RELEASE``
+     - 2
+     - Sets the gate states and ends the express window.
+   * - reserved
+     - 3
+     - Treated as ``SET_GATES``.
+
+Software writes the administrative bank entry by entry, sets its base time, cycle time
+and length, and writes ``ARM``. At the base time ``B`` the banks swap, exactly when ``B`` is
+reached, and the new list starts at entry 0. The old list is cut there in whatever entry
+it is. We do not extend the old cycle (the cycle time extension of IEEE 802.1Q is zero).
+An express window of the old list ends at the switchover, and the new list is inside a
+window only from a ``SET_AND_HOLD`` entry of its own.
+
+Arming is refused, and ``GATE_STATUS`` flags why, in these cases:
+
+* ``B`` is less than ``ARM_LEAD_NS`` (4,096 ns) after the time at the arming write, so the
+  lookahead could not read across it (``ERR_PAST``). Finding the next cycle start of a
+  base time in the past would need a divide, so software must give a future base time.
+* The cycle time is zero, or the length is zero or above ``GCL_DEPTH`` (``ERR_CONFIG``).
+* A list is already armed (``ERR_BUSY``). ``STOP`` cancels it.
+
+While a list is armed, writes of entries to the administrative bank are ignored and flag
+``ERR_BUSY``, because that bank is being read ahead.
+
+Within a running list, cycle ``k`` starts at ``B + k x CYCLE_TIME``, and entry ``i`` of a
+cycle starts at the cycle start plus the intervals of entries 0 to ``i - 1``. Both are
+running sums, so no error builds up over cycles.
+
+* If the intervals add up to less than the cycle time, the last entry's states hold until
+  the next cycle starts.
+* If they add up to more, the entry in progress at the next cycle start is cut there and
+  the rest of the list is skipped in that cycle.
+* An entry with an interval of zero is skipped and has no effect.
+
+While no list runs (after reset, after ``STOP`` or after a step), the gates take
+``GATE_DEFAULT`` (reset 0xFF, all open), HOLD from the schedule is released, and the fit
+checks see no gate close and no express window, which is the behavior of release 1.
+
+A step of the PTP time (the ``step`` pulse of the time bus) stops the running list and
+cancels an armed list on every port, and flags ``STEP_STOP``. Entry times are in PTP time,
+and finding the entry that covers the stepped time would need a divide or a search of the
+list, so software arms the list again after a step. A rate change does not disturb the
+list.
+
+Lookahead and walker
+--------------------
+
+A lookahead reader per port is the only reader of its list RAM. It computes the start time
+of each entry as above and keeps the next ``LOOKAHEAD_ENTRIES`` (8) entries, with their
+start times, in registers, reading one entry every two core cycles. When a list is armed
+it reads across the base time into the new list, so the first entries of the new list are
+in the buffer before ``B``.
+
+The walker takes entries from the head of that buffer. When the start time of the next
+entry is reached, it loads the entry's gate states and operation, so ``gates`` and the
+scheduled HOLD change on that edge. Two entries that start on one edge take effect in that
+edge in list order, so only the later one is seen.
+
+From the buffer the lookahead derives, every cycle and for each port:
+
+* for each class, the close time: the start of the first buffered entry that closes its
+  gate, or the start of the entry after the last one buffered if none does, so that
+  gating errs on the closed side,
+* the window start ``W``: the start of the express window in progress, or of the next
+  ``SET_AND_HOLD`` entry outside a window, or the end of the buffer if none is buffered,
+* the HOLD time ``H = W - GUARD_BAND``.
+
+The horizon that the fit checks need is the longest frame (1,542 octets with preamble,
+FCS and IPG, 1,233.6 ns) plus ``TX_LEAD_NS`` plus the largest guard band that software
+may set. With seven buffered entries ahead of the one in progress, entries of at least
+256 ns keep a horizon of 1,792 ns, which covers a guard band of up to 446 ns. Shorter
+entries are allowed, and then frames near the end of the buffer are refused that would
+have fitted.
+
+HOLD and guard band
+-------------------
+
+An express window runs from a ``SET_AND_HOLD`` entry to the next ``SET_AND_RELEASE``
+entry. The scheduled HOLD of a port rises when ``H = W - GUARD_BAND`` is reached and falls
+when the window ends. When the next window's ``H`` is reached before the current window
+ends, HOLD stays high. ``mm.hold`` of the port is the scheduled HOLD or the ``HOLD`` bit of
+``MM_CTL``.
+
+The guard band must cover the longest time from the edge at which HOLD rises to the last
+preemptable octet on the pins. That is the HOLD register and the transmit MAC Merge's
+reaction (two core cycles, 5.6 ns), ``TX_LEAD_NS`` (112 ns, the octets that the transmit
+MAC Merge runs ahead of the pins at worst), and the longest run that cannot be cut,
+sent whole. That run is a resumed remainder or a frame of ``123 + 64 x addFragSize``
+octets, with its 8 octets of preamble, SMD-C and fragment count ahead and its /T/ after.
+The smallest safe guard band is therefore::
+
+    GUARD_BAND_MIN = 5.6 + 112 + (132 + 64 x addFragSize) x 0.8 ns
+                   = 223.2 ns + 51.2 ns x addFragSize
+
+which is 224, 275, 326 and 378 ns rounded up for ``addFragSize`` 0 to 3. The reset value
+of ``GUARD_BAND`` is 384 ns, safe for every ``addFragSize``. With preemption not active,
+HOLD has no effect on the port and the fit checks below keep preemptable frames out of
+the window instead.
+
+Fit checks
+----------
+
+Every fit is judged at the pins. For a frame of ``L`` stored octets the wire time is
+``F(L) = (L + 24) x 0.8 ns`` (preamble and SMD 8, FCS 4, IPG 12), rounded up to whole
+nanoseconds. The octet time is multiplied as 205/256 ns, which errs long. The projected
+end of the frame is::
+
+    E = now + TX_LEAD_NS + wait x 0.8 ns + F(L)
+
+where ``wait`` is ``mm.wait_octets`` of the frame's stream at the pick, and zero at the
+start check, which the transmit MAC Merge makes when nothing is ahead of the frame but its
+own lead. ``C`` is the close time of the queue's class and ``W`` and ``H`` are as above.
+The frame fits when:
+
+* express queue, or preemptable queue while preemption is not active: ``E <= C``, and for
+  a preemptable queue also ``E <= W``;
+* preemptable queue while preemption is active: ``E <= C`` and ``E <= H``, or else
+  ``H < C``, the frame can be cut (``L + 4 >= 124 + 64 x addFragSize``) and its first
+  legal cut is on the pins before HOLD rises,
+  ``now + TX_LEAD_NS + wait x 0.8 ns + (68 + 64 x addFragSize) x 0.8 ns <= H``.
+
+The gate of the class must also be open at that cycle. Once a frame has started, the
+remainder of a cut frame resumes after RELEASE whatever the gates, because gates govern
+only the start of a frame. The CPU stream and the queues of a port that is down are not
+gated and always fit. The scheduler computes both checks from registered values up to
+three cycles old, and adds three core cycles to ``E`` to cover them.
+
+Commit at start
+---------------
+
+A stream takes a new pick only when its reader wants one (``stream_want``), which is
+when the stream's previous frame has started and has at most two cells left to read. So
+a queue never has more than one frame picked and not started, and a lower class cannot
+slip in between the frames of a backlogged higher class.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Unit
+     - Work
+   * - pick
+     - scheduler
+     - ``deq_valid`` with stream and queue. The queue keeps its head.
+   * - fetch
+     - buffer manager
+     - The reader takes the head descriptor from the queue's head cache and reads cells
+       as credit allows, without counting or freeing them.
+   * - check
+     - transmit MAC Merge
+     - When the frame is about to start, it samples ``start_ok`` of the stream, which the
+       scheduler computes every cycle for the stream's picked queue.
+   * - start
+     - transmit MAC Merge, buffer manager
+     - ``start`` of the cell interface. The queue pops its head, the reader counts and
+       frees the cells it has fetched and goes on normally, and the scheduler sees
+       ``frame_start``.
+   * - or refuse
+     - transmit MAC Merge, buffer manager
+     - ``refuse`` of the cell interface. The reader stops, waits for its reads in flight
+       to reach the sink and sends an abort beat. The sink drops every cell of the frame
+       up to that beat and returns their credits. The scheduler sees ``frame_refused`` and
+       the queue is eligible again at once.
+
+A refused queue is eligible again as soon as its head frame passes the pick check with
+the time then current. There is no bar that waits for a gate change, because a queue kept
+out of a window by HOLD alone may never see its gate change. A refusal costs one fetch of
+at most ``TX_CELL_CREDITS`` cells. A reader whose port goes down before its frame started
+gives the frame back in the same way. A port that is down drains its queues through its
+readers, and there the pick itself is the start.
+
+The loop from one frame's start to the next frame's first two cells in the transmit MAC
+Merge (want, pick, peek, reads) must stay under the 24 core cycles of a 64-octet frame on
+the wire, so release 1's line-rate tests still pass.
+
+Credit-based shapers
+--------------------
+
+Each port has two shapers, each assigned to one of its classes by ``CBS_CTL``, with an
+idle slope, a send slope and the high and low credit limits of IEEE 802.1Q. The credit is
+a signed count of bits with 12 fraction bits. Every core cycle the credit of an enabled
+shaper changes as follows, in this order:
+
+* while an mPacket of the class is in progress at the transmit MAC Merge
+  (``mm.sent_busy`` with ``sent_class``), it falls by ``SEND_SLOPE`` for every octet sent
+  (``sent_octets``), with the preamble, SMD, fragment count, MCRC, /T/ and IPG of the
+  class's mPackets counted, and it does not rise,
+* otherwise, while the class's gate is closed, it is held,
+* otherwise, while the queue holds a frame or the credit is negative, it rises by
+  ``IDLE_SLOPE``, and not above 0 while the queue is empty,
+* otherwise a positive credit is reset to 0 when the queue is empty,
+* it is clamped to ``LO_CREDIT`` and ``HI_CREDIT``.
+
+``IDLE_SLOPE`` is given per core cycle and ``SEND_SLOPE`` per octet, so software sets
+``IDLE_SLOPE = idleSlope x 2.7778 ns`` and ``SEND_SLOPE = 8 - idleSlope x 0.8 ns``, both in
+bits. The class is eligible while its credit is not negative. When both shapers name one
+class, shaper 0 governs and shaper 1 is ignored. The update is pipelined over two cycles,
+and eligibility is taken from the registered credit.
+
+Timed apply
+-----------
+
+Shadowed registers (queue marking, guard band, shaper settings and those of the other
+units) take effect on ``CFG_APPLY``, or when a time armed in the host unit is reached
+(``doc/regs/host.rst``). A base time of a gate list and a timed apply at the same time take
+effect on the same edge, so a set of queue markings and shaper settings can change together
+with a list.
 
 Pick pipeline
 -------------
 
-The scheduler issues at most one dequeue per cycle over the whole switch, in two stages.
+The scheduler issues at most one pick per cycle over the whole switch, in two stages.
 
 .. list-table::
    :header-rows: 1
@@ -28,51 +281,29 @@ The scheduler issues at most one dequeue per cycle over the whole switch, in two
        ``deq_queue``.
 
 A queue is eligible for a stream when it is non-empty, its active marking matches the
-stream, and the other stream of the port has no frame of that class out. A dequeue reaches
-the buffer manager two cycles after the ``stream_want`` and ``queue_nonempty`` it was
-picked from. The buffer manager shows the effect of a dequeue one cycle after it. Stage
-B therefore holds back a candidate for any stream or queue dequeued in either of the last
-two cycles. With that rule each dequeue is for a stream that wants a frame and a queue that is
-non-empty in the cycle the dequeue is seen. One stream gets at most one dequeue every three
-cycles, and one queue too.
+stream, the other stream of the port has no frame of that class out, its gate is open,
+its head frame fits, and its shaper allows it. A pick reaches the buffer manager two cycles
+after the ``stream_want`` and ``queue_nonempty`` it was made from. The buffer manager
+shows the effect of a pick on ``stream_want`` and of a start on ``queue_nonempty`` and
+``queue_head_len`` one cycle later. Stage B therefore holds back a candidate for a stream
+picked in either of the last two cycles and for a queue whose frame started in either of
+the last two cycles.
 
 Marking changes
 ---------------
 
-``QUEUE_MODE`` is shadowed, and a new marking becomes active on ``CFG_APPLY``. A frame taken
-by one stream may still be in its reader or in the transmit MAC Merge, possibly cut and
-waiting to resume, when its queue moves to the other stream. To keep each class in order,
-a stream keeps a list of the classes of the frames it has dequeued and not yet
-finished, in dequeue order, and ``frame_done`` of the stream removes the oldest. A queue is
-not served by its new stream while its class is in the list of the other stream of the
-port. The list has eight entries, and a stream with a full list is not given another frame.
+``QUEUE_MODE`` is shadowed, and a new marking becomes active on the apply pulse. A frame
+taken by one stream may still be in its reader or in the transmit MAC Merge, possibly cut
+and waiting to resume, when its queue moves to the other stream. To keep each class in
+order, a stream keeps a list of the classes of the frames it has picked and not yet
+finished, in pick order. ``frame_done`` or ``frame_refused`` of the stream removes the
+oldest. A queue is not served by its new stream while its class is in the list of the
+other stream of the port. The list has eight entries, and a stream with a full list is not
+given another frame.
 
-A dequeue picked from the old marking can reach stage B in the cycle after the change. It
-is then the most recent dequeue of its queue, and stage B holds the queue back from the new
+A pick made from the old marking can reach stage B in the cycle after the change. It is
+then the most recent pick of its queue, and stage B holds the queue back from the new
 stream until the list shows it.
-
-HOLD
-----
-
-``MM_CTL`` sets ``hold`` of each port's transmit MAC Merge directly. It is not shadowed and
-takes effect one cycle after the write. While it is set, the transmit MAC Merge starts no
-new pMAC frame and cuts the one in progress at the next legal point. The scheduler does not
-stop dequeuing while HOLD is set.
-
-Rules for release 2
--------------------
-
-These rules come from cases found in the review of the plan and will be built with the
-gate control lists.
-
-- A preemptable frame is committed when it is picked, about two cells before it can start.
-  If express frames come first, it can start after its gate has closed. The gate state and
-  the frame length must therefore be checked again when the frame is about to start, and
-  the frame's descriptor and cells must be kept until then, so that a frame that no longer
-  fits is not sent and stays queued.
-- At a switchover of the gate control list, HOLD and the length check must look across the
-  base time into the first entries of the new list, not only to the end of the old one.
-- A down port's queues drain whatever the gate state.
 
 Requests that meet
 ------------------
@@ -82,10 +313,20 @@ Requests that meet
 
    * - Case
      - Outcome
-   * - ``CFG_APPLY`` while a pick of the changed queue is in stage B
+   * - Apply pulse while a pick of the changed queue is in stage B
      - The pick is issued to the old stream and the queue waits for its ``frame_done``.
-   * - ``frame_done`` and a dequeue of the same stream in one cycle
+   * - ``frame_done`` and a pick of the same stream in one cycle
      - Both take effect in the frames-out list.
+   * - ``start`` and a change of ``start_ok`` in one cycle
+     - The transmit MAC Merge acts on the ``start_ok`` it sampled, so the frame starts.
+       The permit errs on the closed side by the three cycles above.
+   * - Base time reached and an entry write in one cycle
+     - The write is to the bank that was administrative before the edge and is ignored
+       with ``ERR_BUSY``, because the list was still armed.
+   * - ``ARM`` and ``STOP`` written one after the other
+     - Each takes effect one cycle after its write, in order.
+   * - Step pulse and a base time reached in one cycle
+     - The step wins: both lists stop and ``STEP_STOP`` is set.
    * - Write of ``QUEUE_MODE`` and ``CFG_APPLY`` in one cycle
      - Cannot happen, because the host sends one request at a time.
 
@@ -93,22 +334,16 @@ Reset
 -----
 
 A core reset clears both copies of the marking (all queues express), releases HOLD on
-all ports and empties the frames-out lists. No dequeue is issued until the buffer manager
-reports a non-empty queue.
+all ports, stops every list (gates at ``GATE_DEFAULT``, reset 0xFF), clears the shaper
+credits to zero and empties the frames-out lists. No pick is issued until the buffer
+manager reports a non-empty queue.
 
 Assertions
 ----------
 
-The checker bound to the scheduler asserts that each dequeue is for a stream that wants a
+The checker bound to the scheduler asserts that each pick is for a stream that wants a
 frame and a non-empty queue of the stream's port, that no queue is served by one
 stream while the other stream of its port has a frame of that class out, that no
-``frame_done`` comes for a stream with no frame out, and that a register ack follows a
-request. It keeps per-stream lists of its own, apart from the design's.
-
-Verification notes
-------------------
-
-The scheduler has no unit testbench yet. It was run with the egress half of the
-buffer manager in the scratch testbench described in the buffer manager's egress note,
-including 20 marking changes under load with strict per-queue order checked, and register
-reads and writes of each register kind, including unmapped offsets.
+``frame_done`` or ``frame_refused`` comes for a stream with no frame out, that each pick
+of a gated queue is for an open gate, and that a register ack follows a request. It keeps
+per-stream lists of its own, apart from the design's.

@@ -62,7 +62,9 @@ Writes to read-only registers are ignored and complete with OKAY.
      - ``CFG_APPLY``
      - WO
      - 0
-     - Writing 1 to bit 0 applies every shadowed register of the block. Reads return 0.
+     - Writing 1 to bit 0 applies every shadowed register of the block. Writing 1 to bit 1
+       arms a timed apply at ``APPLY_TIME``, and writing 1 to bit 2 cancels an armed one.
+       Reads return 0.
    * - 0x0014
      - ``LATE_ANSWERS``
      - RO
@@ -89,6 +91,28 @@ Writes to read-only registers are ignored and complete with OKAY.
      - RW
      - 0
      - One enable per bit of ``IRQ_PORT_STATUS``.
+   * - 0x0030
+     - ``APPLY_TIME_NS``
+     - RW
+     - 0
+     - Nanoseconds of the timed apply in bits 29:0, below 10^9.
+   * - 0x0034
+     - ``APPLY_TIME_SEC_LO``
+     - RW
+     - 0
+     - Seconds of the timed apply, bits 31:0.
+   * - 0x0038
+     - ``APPLY_TIME_SEC_HI``
+     - RW
+     - 0
+     - Seconds of the timed apply, bits 47:32 in bits 15:0.
+   * - 0x003C
+     - ``APPLY_STATUS``
+     - RO, W1C
+     - 0
+     - ``TIMED_ARMED`` in bit 0 (RO), set while a timed apply waits. ``ERR_PAST`` in bit
+       1 (W1C), set when an arming was refused because ``APPLY_TIME`` had already been
+       reached.
    * - 0x0100
      - ``CPU_RX_FRAMES``
      - RO
@@ -164,6 +188,14 @@ before the write response. Shadowed registers take effect together at that pulse
 whose forwarding decision was made before the pulse keeps that decision, its destination
 ports, class and queue included. A frame whose decision comes after the pulse sees only the
 new settings. Shadowed registers written after ``CFG_APPLY`` wait for the next one.
+
+A timed apply gives the same pulse at the core edge at which the PTP time reaches
+``APPLY_TIME`` (the first edge ``n`` with ``T(n) >= APPLY_TIME``, ``doc/time.rst``), in
+the cycle after that edge. Arming copies ``APPLY_TIME``, so it may be rewritten at once
+for the next apply. Arming again while armed replaces the armed time. A time already
+reached at the arming write is refused and sets ``ERR_PAST``. A step of the PTP time does
+not cancel an armed apply, which then fires when the stepped time reaches it. A write of
+bit 0 and a timed apply in one cycle give one pulse.
 
 Frames to the CPU
 ^^^^^^^^^^^^^^^^^

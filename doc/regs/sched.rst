@@ -3,8 +3,14 @@ Egress scheduler window
 
 The window starts at 0xC0000. Offsets below are from the window start. Reserved bits read
 as zero and ignore writes. Writes to read-only registers are ignored and complete without
-error. Only ``QUEUE_MODE`` is shadowed. The window raises no interrupt event. All
-registers answer one cycle after the request.
+error. ``QUEUE_MODE``, ``GUARD_BAND`` and the shaper settings are shadowed and take effect
+on the apply pulse (``CFG_APPLY`` or a timed apply). Registers answer one cycle after the
+request, except the two entry registers, which answer within eight cycles.
+
+Each port has a block of registers for its gate control list and shapers at
+``0x1000 + 0x100 * p``. The window raises event 0 (``IRQ_STATUS`` bit 12) in the cycle
+that any port sets one of the error flags of its ``GATE_STATUS``, and event 1 (bit 13)
+when a list of any port switches over. Events 2 and 3 are not used.
 
 ``QUEUE_MODE`` (0x000 + 4 * p, p < ``NUM_PORTS``)
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -44,7 +50,8 @@ Not shadowed.
      - ``HOLD``
      - RW
      - 0
-     - MM_CTL HOLD to the transmit MAC Merge of port p while set, RELEASE while clear.
+     - MM_CTL HOLD to the transmit MAC Merge of port p while set, or while the scheduled
+       HOLD is set. RELEASE while both are clear.
 
 ``LINK_STATUS`` (0x080)
 ^^^^^^^^^^^^^^^^^^^^^^^
@@ -81,7 +88,7 @@ Queue ``q`` is class ``q mod 8`` of port ``q / 8``, the CPU port last.
      - ``NONEMPTY``
      - RO
      - 0
-     - The queue holds a frame not yet dequeued.
+     - The queue holds a frame not yet started.
    * - 1
      - ``WAITING``
      - RO
@@ -93,5 +100,193 @@ Queue ``q`` is class ``q mod 8`` of port ``q / 8``, the CPU port last.
      - RO
      - 0
      - Stored length in octets of the head frame, valid while ``NONEMPTY`` is set.
+
+``GATE_CTL`` (0x1000 + 0x100 * p)
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Not shadowed. Both fields act one cycle after the write and read as zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - 8
+     - ``ARM``
+     - W1
+     - 0
+     - Arms the administrative list with ``ADMIN_BASE``, ``ADMIN_CYCLE_TIME`` and
+       ``ADMIN_LENGTH``, or refuses it and sets an error flag (``doc/sched.rst``).
+   * - 9
+     - ``STOP``
+     - W1
+     - 0
+     - Stops the running list and cancels an armed one. The gates take ``GATE_DEFAULT``
+       and the scheduled HOLD is released.
+
+``GATE_STATUS`` (0x1004 + 0x100 * p)
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - 0
+     - ``RUNNING``
+     - RO
+     - 0
+     - A list is operational.
+   * - 1
+     - ``ARMED``
+     - RO
+     - 0
+     - The administrative list is armed and waits for its base time.
+   * - 2
+     - ``OPER_BANK``
+     - RO
+     - 0
+     - Bank of the operational list. The other bank is administrative.
+   * - 3
+     - ``HOLD``
+     - RO
+     - 0
+     - Scheduled HOLD of the port.
+   * - 4
+     - ``ERR_PAST``
+     - W1C
+     - 0
+     - An arming was refused because its base time was less than 4,096 ns ahead.
+   * - 5
+     - ``ERR_CONFIG``
+     - W1C
+     - 0
+     - An arming was refused because the cycle time was zero, or the length zero or
+       above ``GCL_DEPTH``.
+   * - 6
+     - ``ERR_BUSY``
+     - W1C
+     - 0
+     - An arming, or an entry write, was refused because a list was armed.
+   * - 7
+     - ``STEP_STOP``
+     - W1C
+     - 0
+     - A step of the PTP time stopped the lists.
+   * - 15:8
+     - ``ENTRY``
+     - RO
+     - 0
+     - Index of the operational entry in effect.
+   * - 23:16
+     - ``GATES``
+     - RO
+     - 0xFF
+     - Gate states in effect, bit ``c`` for class ``c``.
+
+``ADMIN_BASE_NS``, ``ADMIN_BASE_SEC_LO``, ``ADMIN_BASE_SEC_HI`` (0x1008, 0x100C, 0x1010 + 0x100 * p)
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Base time of the administrative list, read at ``ARM``: nanoseconds in bits 29:0 of
+``ADMIN_BASE_NS`` (below 10^9), seconds in ``ADMIN_BASE_SEC_LO`` and bits 15:0 of
+``ADMIN_BASE_SEC_HI``. RW, reset 0.
+
+``ADMIN_CYCLE_TIME`` (0x1014 + 0x100 * p)
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Cycle time of the administrative list in nanoseconds, bits 31:0, read at ``ARM``. RW,
+reset 0.
+
+``ADMIN_LENGTH`` (0x1018 + 0x100 * p)
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Number of entries of the administrative list, bits 8:0, 1 to ``GCL_DEPTH``, read at
+``ARM``. RW, reset 0.
+
+``GATE_DEFAULT`` (0x101C + 0x100 * p)
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Gate states while no list runs, bits 7:0. RW, reset 0xFF. Not shadowed, in effect one
+cycle after the write.
+
+``GUARD_BAND`` (0x1020 + 0x100 * p)
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Guard band of the port in nanoseconds, bits 11:0, reset 384. Shadowed. Its smallest safe
+value is given in ``doc/sched.rst``.
+
+``ENTRY_INDEX`` (0x1024 + 0x100 * p)
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Index of the administrative entry that ``ENTRY_INTERVAL`` and ``ENTRY_CTL`` reach, bits
+7:0, reset 0. A write of ``ENTRY_CTL`` adds one to it, wrapping at ``GCL_DEPTH``.
+
+``ENTRY_INTERVAL`` (0x1028 + 0x100 * p)
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Interval of an entry in nanoseconds, bits 31:0. A write is kept in a staging register,
+and a read returns the interval of the administrative entry at ``ENTRY_INDEX``.
+
+``ENTRY_CTL`` (0x102C + 0x100 * p)
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Gate states in bits 7:0 and the operation in bits 9:8. A write stores the gate states,
+the operation and the staged interval at ``ENTRY_INDEX`` of the administrative bank in
+one RAM write, then adds one to ``ENTRY_INDEX``. A read returns the fields of the
+administrative entry at ``ENTRY_INDEX``. While a list is armed, a write is ignored and
+sets ``ERR_BUSY``. The RAM is not reset, so an entry that was never written reads as an
+unknown value and must not be part of an armed list.
+
+Shaper registers (0x1040 + 0x20 * k + 0x100 * p, k < 2)
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Shaper ``k`` of port ``p``. All but ``CREDIT`` are shadowed. Credits and slopes are in
+bits with 12 fraction bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Contents
+   * - +0x00
+     - ``CBS_CTL``
+     - RW
+     - 0
+     - Class in bits 2:0, ``ENABLE`` in bit 8. A class without an enabled shaper is
+       always eligible.
+   * - +0x04
+     - ``IDLE_SLOPE``
+     - RW
+     - 0
+     - Unsigned rise per core cycle.
+   * - +0x08
+     - ``SEND_SLOPE``
+     - RW
+     - 0
+     - Unsigned fall per octet sent.
+   * - +0x0C
+     - ``HI_CREDIT``
+     - RW
+     - 0
+     - Signed upper limit, not negative.
+   * - +0x10
+     - ``LO_CREDIT``
+     - RW
+     - 0
+     - Signed lower limit, not positive.
+   * - +0x14
+     - ``CREDIT``
+     - RO
+     - 0
+     - Signed credit of the shaper now. It is cleared when the shaper is disabled.
 
 All other offsets of the window answer with an error.
