@@ -17,12 +17,16 @@ const std::vector<TestCase>& test_cases();
 
 // Reset, enable every port and wait for the links, and with preempt verify every link
 bool bring_up(Harness& h, bool preempt);
-const std::vector<TestCase>& time_test_cases();  // the time unit
+const std::vector<TestCase>& time_test_cases();    // the time unit
+const std::vector<TestCase>& gate_test_cases();    // gate control lists and HOLD
+const std::vector<TestCase>& shaper_test_cases();  // shapers and strict priority
 
 // Every test, in the order above
 inline std::vector<TestCase> all_test_cases() {
   std::vector<TestCase> cases = test_cases();
   for (const TestCase& test : time_test_cases()) cases.push_back(test);
+  for (const TestCase& test : gate_test_cases()) cases.push_back(test);
+  for (const TestCase& test : shaper_test_cases()) cases.push_back(test);
   return cases;
 }
 

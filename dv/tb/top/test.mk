@@ -1,16 +1,22 @@
 TOP_DIR := dv/tb/top
 TOP_BUILD := $(BUILD)/top
 TOP_MODEL_SOURCES := dv/model/switch/kt_switch_model.cpp \
-	$(filter-out %_test.cpp,$(wildcard dv/model/mm/*.cpp dv/model/common/*.cpp))
+	$(filter-out %_test.cpp,$(wildcard dv/model/mm/*.cpp dv/model/common/*.cpp dv/model/sched/*.cpp))
 TOP_TB_SOURCES := $(TOP_DIR)/kt_tb_main.cpp $(TOP_DIR)/kt_harness.cpp $(TOP_DIR)/kt_tests.cpp \
-	$(TOP_DIR)/kt_time_tests.cpp $(TOP_DIR)/kt_regs.cpp
+	$(TOP_DIR)/kt_time_tests.cpp $(TOP_DIR)/kt_gate_tests.cpp $(TOP_DIR)/kt_shaper_tests.cpp \
+	$(TOP_DIR)/kt_regs.cpp
 TOP_HEADERS := $(wildcard $(TOP_DIR)/*.h dv/model/*/*.h include/*.h)
 TOP_RTL := $(shell cat rtl/kt_switch.f rtl/kt_switch_chk.f 2> /dev/null)
 TOP_INCLUDES := -I$(CURDIR)/$(TOP_DIR) -I$(CURDIR)/dv/model/switch -I$(CURDIR)/dv/model/mm \
-	-I$(CURDIR)/dv/model/common -I$(CURDIR)/include
+	-I$(CURDIR)/dv/model/common -I$(CURDIR)/dv/model/sched -I$(CURDIR)/include
 TOP_CASES := $(CURDIR)/dv/tests/cases
 # The interpreter that Debian's python3-scapy installs for
 TOP_PYTHON ?= /usr/bin/python3
+
+# Gate control lists, HOLD and gating
+TOP_GATE_TESTS :=
+# Shapers and strict priority
+TOP_SHAPER_TESTS :=
 
 # Tests of the default build that CI runs
 TOP_TESTS := registers line_rate line_rate_preempt reassembly latency preempt_edges \
@@ -18,7 +24,7 @@ TOP_TESTS := registers line_rate line_rate_preempt reassembly latency preempt_ed
 	reset_bursts core_reset_bursts rx_clock_loss rx_clock_core_reset short_gaps cpu_stream \
 	thresholds traps corners verification port_registers host_registers verify_restart_sweep \
 	hold_final_sweep runt_burst time_registers time_pps time_rx_stamps time_two_step time_resets \
-	time_workload
+	time_workload $(TOP_GATE_TESTS) $(TOP_SHAPER_TESTS)
 
 # Tests that fail on the current design, listed in the README's known issues. They still
 # run, and their failure is reported without failing the target.
