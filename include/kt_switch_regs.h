@@ -50,6 +50,18 @@
 
 /* CFG_APPLY fields */
 #define KT_HOST_CFG_APPLY_APPLY           0x00000001u
+#define KT_HOST_CFG_APPLY_ARM             0x00000002u
+#define KT_HOST_CFG_APPLY_CANCEL          0x00000004u
+
+/* Timed apply */
+#define KT_HOST_APPLY_TIME_NS             0x0030u
+#define KT_HOST_APPLY_TIME_NS_MASK        0x3FFFFFFFu
+#define KT_HOST_APPLY_TIME_SEC_LO         0x0034u
+#define KT_HOST_APPLY_TIME_SEC_HI         0x0038u
+#define KT_HOST_APPLY_TIME_SEC_HI_MASK    0x0000FFFFu
+#define KT_HOST_APPLY_STATUS              0x003Cu
+#define KT_HOST_APPLY_STATUS_TIMED_ARMED  0x00000001u
+#define KT_HOST_APPLY_STATUS_ERR_PAST     0x00000002u
 
 /* IRQ_STATUS and IRQ_ENABLE fields */
 #define KT_HOST_IRQ_CLASSIFIER_SHIFT      0
@@ -304,6 +316,70 @@
 #define KT_SCHED_QUEUE_STATUS_WAITING     0x00000002u
 #define KT_SCHED_QUEUE_STATUS_HEAD_LEN_SHIFT 16
 #define KT_SCHED_QUEUE_STATUS_HEAD_LEN_MASK  0x07FF0000u
+
+/* Events of the scheduler window, bit e of the IRQ_STATUS scheduler field */
+#define KT_SCHED_EVENT_GATE_ERROR         0x1u
+#define KT_SCHED_EVENT_SWITCHOVER         0x2u
+
+/* Gate control list block of port p */
+#define KT_SCHED_PORT_BLOCK(p)            (0x1000u + 0x100u * (unsigned)(p))
+#define KT_SCHED_GATE_CTL(p)              (KT_SCHED_PORT_BLOCK(p) + 0x00u)
+#define KT_SCHED_GATE_CTL_ARM             0x00000100u
+#define KT_SCHED_GATE_CTL_STOP            0x00000200u
+#define KT_SCHED_GATE_STATUS(p)           (KT_SCHED_PORT_BLOCK(p) + 0x04u)
+#define KT_SCHED_GATE_STATUS_RUNNING      0x00000001u
+#define KT_SCHED_GATE_STATUS_ARMED        0x00000002u
+#define KT_SCHED_GATE_STATUS_OPER_BANK    0x00000004u
+#define KT_SCHED_GATE_STATUS_HOLD         0x00000008u
+#define KT_SCHED_GATE_STATUS_ERR_PAST     0x00000010u
+#define KT_SCHED_GATE_STATUS_ERR_CONFIG   0x00000020u
+#define KT_SCHED_GATE_STATUS_ERR_BUSY     0x00000040u
+#define KT_SCHED_GATE_STATUS_STEP_STOP    0x00000080u
+#define KT_SCHED_GATE_STATUS_ENTRY_SHIFT  8
+#define KT_SCHED_GATE_STATUS_ENTRY_MASK   0x0000FF00u
+#define KT_SCHED_GATE_STATUS_GATES_SHIFT  16
+#define KT_SCHED_GATE_STATUS_GATES_MASK   0x00FF0000u
+#define KT_SCHED_ADMIN_BASE_NS(p)         (KT_SCHED_PORT_BLOCK(p) + 0x08u)
+#define KT_SCHED_ADMIN_BASE_NS_MASK       0x3FFFFFFFu
+#define KT_SCHED_ADMIN_BASE_SEC_LO(p)     (KT_SCHED_PORT_BLOCK(p) + 0x0Cu)
+#define KT_SCHED_ADMIN_BASE_SEC_HI(p)     (KT_SCHED_PORT_BLOCK(p) + 0x10u)
+#define KT_SCHED_ADMIN_BASE_SEC_HI_MASK   0x0000FFFFu
+#define KT_SCHED_ADMIN_CYCLE_TIME(p)      (KT_SCHED_PORT_BLOCK(p) + 0x14u)
+#define KT_SCHED_ADMIN_LENGTH(p)          (KT_SCHED_PORT_BLOCK(p) + 0x18u)
+#define KT_SCHED_ADMIN_LENGTH_MASK        0x000001FFu
+#define KT_SCHED_GATE_DEFAULT(p)          (KT_SCHED_PORT_BLOCK(p) + 0x1Cu)
+#define KT_SCHED_GATE_DEFAULT_MASK        0x000000FFu
+#define KT_SCHED_GATE_DEFAULT_RESET       0x000000FFu
+#define KT_SCHED_GUARD_BAND(p)            (KT_SCHED_PORT_BLOCK(p) + 0x20u)
+#define KT_SCHED_GUARD_BAND_MASK          0x00000FFFu
+#define KT_SCHED_GUARD_BAND_RESET         384u
+#define KT_SCHED_ENTRY_INDEX(p)           (KT_SCHED_PORT_BLOCK(p) + 0x24u)
+#define KT_SCHED_ENTRY_INDEX_MASK         0x000000FFu
+#define KT_SCHED_ENTRY_INTERVAL(p)        (KT_SCHED_PORT_BLOCK(p) + 0x28u)
+#define KT_SCHED_ENTRY_CTL(p)             (KT_SCHED_PORT_BLOCK(p) + 0x2Cu)
+#define KT_SCHED_ENTRY_CTL_GATES_SHIFT    0
+#define KT_SCHED_ENTRY_CTL_GATES_MASK     0x000000FFu
+#define KT_SCHED_ENTRY_CTL_OP_SHIFT       8
+#define KT_SCHED_ENTRY_CTL_OP_MASK        0x00000300u
+
+/* Gate list operations, ENTRY_CTL bits 9:8 */
+#define KT_SCHED_OP_SET_GATES             0x0u
+#define KT_SCHED_OP_SET_AND_HOLD          0x1u
+#define KT_SCHED_OP_SET_AND_RELEASE       0x2u
+
+/* Credit-based shaper k < 2 of port p */
+#define KT_SCHED_NUM_SHAPERS              2u
+#define KT_SCHED_SHAPER(p, k)             (KT_SCHED_PORT_BLOCK(p) + 0x40u + 0x20u * (unsigned)(k))
+#define KT_SCHED_CBS_CTL(p, k)            (KT_SCHED_SHAPER(p, k) + 0x00u)
+#define KT_SCHED_CBS_CTL_CLASS_SHIFT      0
+#define KT_SCHED_CBS_CTL_CLASS_MASK       0x00000007u
+#define KT_SCHED_CBS_CTL_ENABLE           0x00000100u
+#define KT_SCHED_IDLE_SLOPE(p, k)         (KT_SCHED_SHAPER(p, k) + 0x04u)
+#define KT_SCHED_SEND_SLOPE(p, k)         (KT_SCHED_SHAPER(p, k) + 0x08u)
+#define KT_SCHED_HI_CREDIT(p, k)          (KT_SCHED_SHAPER(p, k) + 0x0Cu)
+#define KT_SCHED_LO_CREDIT(p, k)          (KT_SCHED_SHAPER(p, k) + 0x10u)
+#define KT_SCHED_CREDIT(p, k)             (KT_SCHED_SHAPER(p, k) + 0x14u)
+#define KT_SCHED_CREDIT_FRACTION_BITS     12
 
 /* TIME UNIT WINDOW */
 #define KT_TIME_CMD                       0x0000u
