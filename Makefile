@@ -35,10 +35,11 @@ result-%:
 
 # LINT
 # Each shipped build: the default size and the ends of the port range.
-LINT_BUILDS := default ports2 ports8
+LINT_BUILDS := default ports2 ports8 gcl16
 LINT_PARAMS_default :=
 LINT_PARAMS_ports2 := -GNUM_PORTS=2 -GNUM_CELLS=4096
 LINT_PARAMS_ports8 := -GNUM_PORTS=8
+LINT_PARAMS_gcl16 := -GGCL_DEPTH=16
 LINT_TARGETS += $(addprefix lint-verilator-,$(LINT_BUILDS)) $(addprefix lint-slang-,$(LINT_BUILDS))
 lint: $(addprefix result-,$(LINT_TARGETS))
 

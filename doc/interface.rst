@@ -25,6 +25,10 @@ Parameters
      - 16,384
      - 4,096 to 16,384, a multiple of 4,096
      - 64-octet cells of the shared buffer.
+   * - ``GCL_DEPTH``
+     - 256
+     - 16 to 256
+     - Entries in each of the two banks of a port's gate control list.
 
 Ports
 -----
@@ -109,6 +113,22 @@ word on one clock edge.
      - 1
      - core
      - Pulse per second of the PTP clock (``doc/time.rst``).
+   * - ``sched_gates``
+     - out
+     - P x 8
+     - core
+     - Gate states in effect for port ``p`` in bits ``8p+7:8p``, bit ``c`` set while the
+       gate of class ``c`` is open. They equal ``GATES`` of the port's ``GATE_STATUS``.
+   * - ``sched_hold``
+     - out
+     - P
+     - core
+     - MM_CTL HOLD to the transmit MAC Merge of each port, the scheduled HOLD or the
+       ``HOLD`` bit of ``MM_CTL``.
+
+``sched_gates`` and ``sched_hold`` are there for trace and for the testbench. A gate change
+or HOLD edge whose time is reached at core edge ``n`` is seen on them in the cycle after
+that edge.
 
 Clocks and resets
 -----------------
@@ -210,10 +230,15 @@ only the enabled octets of a read-write register.
 Windows of ports at or above ``NUM_PORTS`` and windows 0xE0000 and 0xF0000 answer SLVERR.
 
 Registers marked *shadowed* are written to a shadow copy, read back from that copy, and
-take effect together when ``CFG_APPLY`` is written in the host window. A counter is 48
+take effect together at the apply pulse, which a write of ``CFG_APPLY`` in the host window
+or a timed apply gives. A counter is 48
 or 64 bits wide, as its unit's table says, and is read as two registers, low word first. A
 read of the low word latches the high word, so the pair is read atomically. No counter
 wraps in less than an hour at line rate.
+
+The host section holds the timed apply registers (``APPLY_TIME_*`` and ``APPLY_STATUS``).
+The scheduler section holds, in a block per port, the gate control list, guard band and
+shaper registers.
 
 .. include:: regs/host.rst
 .. include:: regs/port.rst

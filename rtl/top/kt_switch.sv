@@ -3,7 +3,8 @@ module kt_switch
   import kt_pkg::*;
 #(
     parameter int unsigned NUM_PORTS = 6,
-    parameter int unsigned NUM_CELLS = 16384
+    parameter int unsigned NUM_CELLS = 16384,
+    parameter int unsigned GCL_DEPTH = 256
 ) (
     input logic core_clk,
     input logic core_rst_n,
@@ -56,7 +57,11 @@ module kt_switch
     input  logic        s_axis_cpu_tlast,
 
     output logic irq,
-    output logic pps
+    output logic pps,
+
+    // SCHEDULE TRACE
+    output logic [NUM_PORTS*NUM_CLASSES-1:0] sched_gates,  // port p in bits 8p+7:8p
+    output logic [            NUM_PORTS-1:0] sched_hold
 );
 
   localparam int unsigned NUM_CONTEXTS = 2 * NUM_PORTS + 1;
@@ -65,6 +70,7 @@ module kt_switch
   localparam int unsigned MIN_CELLS = 4096;
   localparam int unsigned MAX_CELLS = 16384;
   localparam int unsigned CELL_STEP = 4096;
+  localparam int unsigned MIN_GCL_DEPTH = 16;
 
   // PARAMETER CHECK
   if (NUM_PORTS < MIN_PORTS || NUM_PORTS > MAX_PORTS) begin : gen_bad_ports
@@ -77,6 +83,10 @@ module kt_switch
         "NUM_CELLS is %0d, the specification's range is 4,096 to 16,384 in steps of 4,096",
         NUM_CELLS
     );
+  end
+
+  if (GCL_DEPTH < MIN_GCL_DEPTH || GCL_DEPTH > GCL_DEPTH_MAX) begin : gen_bad_gcl_depth
+    $error("GCL_DEPTH is %0d, the specification's range is 16 to 256", GCL_DEPTH);
   end
 
   // INTERFACES
@@ -206,6 +216,14 @@ module kt_switch
   );
 
   // EGRESS
+  // Tied open until the scheduler drives its gate states; replace with its gate_states
+  // output and pass GCL_DEPTH once those exist.
+  assign sched_gates = '1;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : gen_sched_hold
+    assign sched_hold[port] = mm[port].hold;
+  end
+
   kt_egress_sched #(
       .NUM_PORTS(NUM_PORTS)
   ) u_egress_sched (
