@@ -18,11 +18,14 @@ module kt_egress_sched #(
   localparam int unsigned STREAM_W = $clog2(NUM_STREAMS);
   localparam int unsigned FRAMES_DEPTH = 8;
 
-  logic [  NUM_PORTS-1:0][NUM_CLASSES-1:0] preemptable;
-  logic [  NUM_PORTS-1:0]                  hold;
-  logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] stream_pending;
-  logic [NUM_STREAMS-1:0]                  stream_full;
-  logic [ NUM_QUEUES-1:0]                  queue_waiting;
+  logic    [  NUM_PORTS-1:0][NUM_CLASSES-1:0] preemptable;
+  logic    [  NUM_PORTS-1:0]                  hold;
+  logic    [NUM_STREAMS-1:0][NUM_CLASSES-1:0] stream_pending;
+  logic    [NUM_STREAMS-1:0]                  stream_full;
+  logic    [ NUM_QUEUES-1:0]                  queue_waiting;
+  tclass_t                                    picked_class_q          [NUM_STREAMS];
+  logic    [    NUM_PORTS:0][NUM_CLASSES-1:0] started;  // port, class
+  logic    [    NUM_PORTS:0][NUM_CLASSES-1:0] started_q;
 
   // REGISTERS
   kt_egress_sched_regs #(
@@ -112,8 +115,8 @@ module kt_egress_sched #(
 
   // STAGE B: ONE DEQUEUE PER CYCLE
   // Stage A works on state up to two cycles old. The buffer manager shows the effect of a
-  // dequeue one cycle after it, so a candidate for a stream or queue dequeued in either of
-  // the last two cycles is held back.
+  // pick on stream_want and of a start on the queue one cycle later, so a candidate for a
+  // stream picked or a queue picked or started in either of the last two cycles is held back.
   logic                   deq_valid_q;
   logic [   STREAM_W-1:0] deq_stream_q;
   logic [    QUEUE_W-1:0] deq_queue_q;
@@ -143,7 +146,8 @@ module kt_egress_sched #(
       logic               recent;
       queue = queue_of(stream, cand_class_q[stream]);
       recent = (deq_valid_q && ((deq_stream_q == STREAM_W'(stream)) || (deq_queue_q == queue))) ||
-          (prev_valid_q && ((prev_stream_q == STREAM_W'(stream)) || (prev_queue_q == queue)));
+          (prev_valid_q && ((prev_stream_q == STREAM_W'(stream)) || (prev_queue_q == queue))) ||
+          started[stream/2][cand_class_q[stream]] || started_q[stream/2][cand_class_q[stream]];
       ready[stream] = cand_valid_q[stream] && !recent;
       express_set[stream] = ((stream & 1) == 0) && (stream != CPU_STREAM);
     end
@@ -210,6 +214,32 @@ module kt_egress_sched #(
   assign sched.deq_stream = CTX_W'(deq_stream_q);
   assign sched.deq_queue  = deq_queue_q;
 
+  // PICKED QUEUE PER STREAM
+  always_ff @(posedge core_clk) begin
+    for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+      if (deq_valid_q && (deq_stream_q == STREAM_W'(stream))) begin
+        picked_class_q[stream] <= deq_queue_q[CLASS_W-1:0];
+      end
+    end
+  end
+
+  always_comb begin
+    started = '0;
+    for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+      if (sched.frame_start[stream]) begin
+        started[stream/2][picked_class_q[stream]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      started_q <= '0;
+    end else if ((|started) || (|started_q)) begin
+      started_q <= started;
+    end
+  end
+
   // FRAMES OUT PER STREAM
   for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_frames
     kt_egress_sched_frames #(
@@ -219,7 +249,7 @@ module kt_egress_sched #(
         .rst_n     (core_rst_n),
         .push      (deq_valid_q && (deq_stream_q == STREAM_W'(stream))),
         .push_class(deq_queue_q[CLASS_W-1:0]),
-        .pop       (sched.frame_done[stream]),
+        .pop       (sched.frame_done[stream] || sched.frame_refused[stream]),
         .pending   (stream_pending[stream]),
         .full      (stream_full[stream])
     );

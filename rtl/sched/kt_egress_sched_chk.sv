@@ -10,6 +10,7 @@ module kt_egress_sched_chk #(
     input logic [                        2*NUM_PORTS:0] stream_want,
     input logic [kt_pkg::NUM_CLASSES*(NUM_PORTS+1)-1:0] queue_nonempty,
     input logic [                        2*NUM_PORTS:0] frame_done,
+    input logic [                        2*NUM_PORTS:0] frame_refused,
     input logic                                         reg_req,
     input logic                                         reg_ack,
     input logic                                         reg_err
@@ -57,7 +58,7 @@ module kt_egress_sched_chk #(
       for (int stream = 0; stream < NUM_STREAMS; stream++) out_class[stream].delete();
     end else begin
       for (int stream = 0; stream < NUM_STREAMS; stream++) begin
-        if (frame_done[stream] && out_class[stream].size() != 0) begin
+        if ((frame_done[stream] || frame_refused[stream]) && out_class[stream].size() != 0) begin
           void'(out_class[stream].pop_front());
         end
       end
@@ -97,6 +98,11 @@ module kt_egress_sched_chk #(
     assert property (@(posedge clk) disable iff (!rst_n)
         frame_done[stream] |-> done_expected[stream])
     else $error("frame done on stream %0d with no frame out", stream);
+
+    a_refused_expected :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        frame_refused[stream] |-> done_expected[stream])
+    else $error("frame refused on stream %0d with no frame out", stream);
   end
 
   a_reg_ack :
@@ -119,6 +125,7 @@ bind kt_egress_sched kt_egress_sched_chk #(
     .stream_want   (sched.stream_want),
     .queue_nonempty(sched.queue_nonempty),
     .frame_done    (sched.frame_done),
+    .frame_refused (sched.frame_refused),
     .reg_req       (regs.req),
     .reg_ack       (regs.ack),
     .reg_err       (regs.err)

@@ -6,7 +6,7 @@ module kt_egress_sched_frames #(
     input  logic                                      rst_n,
     input  logic                                      push,
     input  kt_pkg::tclass_t                           push_class,
-    input  logic                                      pop,         // frame_done of the stream
+    input  logic                                      pop,         // frame_done or frame_refused
     output logic            [kt_pkg::NUM_CLASSES-1:0] pending,     // a frame of this class is out
     output logic                                      full
 );
@@ -21,7 +21,7 @@ module kt_egress_sched_frames #(
   logic    [PTR_W-1:0] read_q;
   logic                pop_taken;
 
-  // A done with nothing outstanding is a protocol error, flagged by the checker and ignored.
+  // A pop with nothing outstanding is a protocol error, flagged by the checker and ignored.
   assign pop_taken = pop && valid_q[read_q];
 
   always_ff @(posedge clk) begin

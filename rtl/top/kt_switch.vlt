@@ -23,5 +23,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kt_cell_if.sv" -match "*refuse*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kt_mm_if.sv" -match "*start_ok*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kt_mm_if.sv" -match "*wait_octets*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kt_mm_if.sv" -match "*sent_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kt_sched_if.sv" -match "*frame_start*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kt_sched_if.sv" -match "*frame_refused*"

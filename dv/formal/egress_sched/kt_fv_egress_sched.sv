@@ -4,7 +4,9 @@ module kt_fv_egress_sched (
     input logic       rst_n,
     input logic [1:0] nonempty_request,
     input logic [2:0] want_request,
-    input logic [2:0] done_request
+    input logic [2:0] done_request,
+    input logic [2:0] start_request,
+    input logic [2:0] refuse_request
 );
 
   import kt_pkg::*;
@@ -20,6 +22,8 @@ module kt_fv_egress_sched (
   logic   [MODEL_DEPTH-1:0]      out_class_q       [NUM_STREAMS];
   count_t                        out_count_q       [NUM_STREAMS];
   logic   [NUM_STREAMS-1:0]      outstanding_any;
+  logic   [NUM_STREAMS-1:0]      unstarted_q;
+  logic   [NUM_STREAMS-1:0]      refuse_allowed;
   logic   [NUM_STREAMS-1:0][1:0] outstanding_class;
   logic                          deq_class;
   logic   [           31:0]      deq_stream;
@@ -40,6 +44,8 @@ module kt_fv_egress_sched (
   assign sched.queue_nonempty = NUM_QUEUES'(nonempty_request);
   assign sched.queue_head_len = '0;
   assign sched.stream_want    = want_request;
+  assign sched.frame_start    = start_request & unstarted_q;
+  assign sched.frame_refused  = refuse_request & ~start_request & ~done_request & refuse_allowed;
   assign sched.frame_done     = done_request & outstanding_any;
 
   kt_egress_sched #(
@@ -55,7 +61,10 @@ module kt_fv_egress_sched (
 
   // STREAM MODEL
   // Each stream finishes its frames in dequeue order. The model keeps the class bits of the
-  // frames out in a shift register, oldest at bit 0.
+  // frames out in a shift register, oldest at bit 0. A frame is refused only while it is the
+  // one frame out and not started, because the transmit side checks a frame only after the
+  // frame ahead of it has ended. Done stays free of starts, as the buffer manager of
+  // release 1 gives it without them.
 
   assign deq_class  = sched.deq_queue[0];
   assign deq_stream = 32'(sched.deq_stream);
@@ -63,6 +72,7 @@ module kt_fv_egress_sched (
   always_comb begin
     for (int stream = 0; stream < NUM_STREAMS; stream++) begin
       outstanding_any[stream]   = out_count_q[stream] != '0;
+      refuse_allowed[stream]    = unstarted_q[stream] && (out_count_q[stream] == count_t'(1));
       outstanding_class[stream] = '0;
       for (int entry = 0; entry < MODEL_DEPTH; entry++) begin
         if (count_t'(entry) < out_count_q[stream]) begin
@@ -84,7 +94,7 @@ module kt_fv_egress_sched (
         logic [MODEL_DEPTH-1:0] shifted;
         count_t count;
         push = sched.deq_valid && (deq_stream == stream);
-        pop = sched.frame_done[stream];
+        pop = sched.frame_done[stream] || sched.frame_refused[stream];
         shifted = pop ? (out_class_q[stream] >> 1) : out_class_q[stream];
         count = pop ? out_count_q[stream] - 1'b1 : out_count_q[stream];
         if (push) begin
@@ -93,6 +103,21 @@ module kt_fv_egress_sched (
         end
         out_class_q[stream] <= shifted;
         out_count_q[stream] <= count;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      unstarted_q <= '0;
+    end else begin
+      for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+        if (sched.deq_valid && (deq_stream == stream)) begin
+          unstarted_q[stream] <= 1'b1;
+        end else if (sched.frame_start[stream] || sched.frame_refused[stream] ||
+                     (sched.frame_done[stream] && out_count_q[stream] == count_t'(1))) begin
+          unstarted_q[stream] <= 1'b0;
+        end
       end
     end
   end
@@ -159,6 +184,15 @@ module kt_fv_egress_sched (
   // A class served by the preemptable stream and later by the express stream shows that
   // the marking did change under the proof.
   logic [1:0] pmac_took_q;
+  logic       refused_q;  // the pMAC stream gave a frame back
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refused_q <= 1'b0;
+    end else if (sched.frame_refused[1]) begin
+      refused_q <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -174,6 +208,7 @@ module kt_fv_egress_sched (
       cover (sched.deq_valid && (deq_stream == 1) && outstanding_any[0] && !outstanding_any[1]);
       cover (sched.deq_valid && (deq_stream == 0) && outstanding_class[1][deq_class] == 1'b0 &&
              outstanding_any[1]);
+      cover (sched.deq_valid && (deq_stream == 1) && refused_q);
     end
   end
 

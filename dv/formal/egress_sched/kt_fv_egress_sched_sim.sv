@@ -8,13 +8,17 @@ module kt_fv_egress_sched_sim;
   logic [1:0] nonempty_request;
   logic [2:0] want_request;
   logic [2:0] done_request;
+  logic [2:0] start_request;
+  logic [2:0] refuse_request;
 
   kt_fv_egress_sched u_harness (
       .clk             (clk),
       .rst_n           (rst_n),
       .nonempty_request(nonempty_request),
       .want_request    (want_request),
-      .done_request    (done_request)
+      .done_request    (done_request),
+      .start_request   (start_request),
+      .refuse_request  (refuse_request)
   );
 
   initial begin
@@ -56,6 +60,8 @@ module kt_fv_egress_sched_sim;
     nonempty_request = '0;
     want_request     = '0;
     done_request     = '0;
+    start_request    = '0;
+    refuse_request   = '0;
     preemptable      = '0;
     done_percent     = 30;
     for (int cycle = 0; cycle < cycles; cycle++) begin
@@ -77,6 +83,10 @@ module kt_fv_egress_sched_sim;
       done_request[0] <= $urandom_range(99, 0) < done_percent;
       done_request[1] <= $urandom_range(99, 0) < done_percent;
       done_request[2] <= $urandom_range(99, 0) < done_percent;
+      for (int stream = 0; stream < 3; stream++) begin
+        start_request[stream]  <= $urandom_range(3, 0) == 0;
+        refuse_request[stream] <= $urandom_range(5, 0) == 0;
+      end
       if ($urandom_range(7, 0) == 0) begin
         preemptable <= NUM_CLASSES'($urandom);
       end
