@@ -2,8 +2,8 @@ Host unit
 =========
 
 ``kt_host`` connects the switch to its CPU. It bridges AXI4-Lite to the register bus of
-every unit, keeps the host window (identification, configuration apply, interrupts and the
-CPU port counters), and runs the CPU port in both directions over AXI4-Stream. Everything
+every unit, keeps the host window (identification, configuration apply and timed apply,
+interrupts and the CPU port counters), and runs the CPU port in both directions over AXI4-Stream. Everything
 runs on the core clock. What software and the CPU see is specified in the interface
 specification, section Register map, under Host window. This note covers the design.
 
@@ -13,6 +13,7 @@ specification, section Register map, under Host window. This note covers the des
                      |                     port p windows, classifier, FDB, buffer, scheduler,
                      |                     time
                      +--> apply pulse from kt_host_regs to every window
+   time_bus (now, step) --> kt_host_regs timed apply
 
    cpu_stream cells --> kt_host_cpu_out --> m_axis_cpu_*
    s_axis_cpu_*     --> kt_host_cpu_in  --> cpu_inject words (context 2P)
@@ -27,7 +28,7 @@ specification, section Register map, under Host window. This note covers the des
    * - ``kt_host_axil``
      - AXI4-Lite slave, window decode, register bus requests, timeout
    * - ``kt_host_regs``
-     - Host window registers, apply pulse, interrupt status and line
+     - Host window registers, apply pulse and timed apply, interrupt status and line
    * - ``kt_host_counter``
      - 64-bit counter with a registered carry between its words
    * - ``kt_host_cpu_out``
@@ -50,9 +51,12 @@ ports below.
    * - ``port_regs[NUM_PORTS]``
      - ``kt_reg_if.host``
      - Window of each port control unit
-   * - ``classifier_regs``, ``fdb_regs``, ``bm_regs``, ``sched_regs``
+   * - ``classifier_regs``, ``fdb_regs``, ``bm_regs``, ``sched_regs``, ``time_regs``
      - ``kt_reg_if.host``
      - Windows of the other units
+   * - ``time_bus``
+     - ``kt_time_if.snk``
+     - PTP time from the time unit. The host reads ``now`` and ``step``
    * - ``cpu_inject``
      - ``kt_frame_if.src``
      - CPU injection context, to the classifier and the buffer manager
@@ -138,6 +142,37 @@ never paired with a stale high word. Carries are rare, at most one per 2^32 coun
 
 ``CFG_APPLY`` raises ``apply`` for one cycle on every window, one cycle after the write is
 taken and before the write ack. Units copy their shadow registers at that pulse.
+
+Timed apply
+~~~~~~~~~~~
+
+An arming write copies ``APPLY_TIME`` into the armed registers, with its seconds less one
+beside them. The time bus gives ``now = T(n-2)`` after edge ``n``, so the check predicts
+the time ahead from ``now`` and the measured increment. The increment is the difference
+of the low 40 bits (8 bits of nanoseconds and the fraction) of consecutive values of
+``now``. That difference is right across a second, because 10^9 is a multiple of 2^8.
+The difference that holds a step is not taken, so the last increment is kept.
+
+The check has two stages, to keep the 62-bit add and the 31-bit compare in separate
+cycles at 360 MHz.
+
+* The first stage adds four increments to the nanoseconds and fraction of ``now`` without
+  normalizing, and compares the seconds of ``now`` with the armed seconds and with the
+  armed seconds less one. It registers the integer part of the sum, whether the seconds
+  are past, and the target in nanoseconds, which is the armed nanoseconds, plus 10^9 when
+  ``now`` is in the second before.
+* The second stage finds the time reached when the seconds are past, or when they are
+  equal or one less and the registered sum is at least the target.
+
+A check that sees ``now = T(m-2)`` loads ``apply`` at edge ``m+2`` and predicts
+``T(m+2) = T(m-2) + 4 x increment``. So the pulse follows the first edge ``n`` with
+``T(n) >= APPLY_TIME``, exactly, while the increment is steady and no step falls within
+the four edges before ``n``. The first check after an arming is made two cycles after it.
+If that check finds the time reached, the arming is refused and ``ERR_PAST`` is set. This
+is the check of edge ``W+3``, where ``W`` is the handshake edge of the arming write. Later
+checks fire the pulse, and the timed pulse and a write of ``CFG_APPLY`` bit 0 load the
+same ``apply`` flop, so when they meet the units see one pulse. An arming or a cancel in
+the cycle of a check replaces that check.
 
 Interrupt status is set by the events of the units and the CPU port, and by the rising edge
 of ``bm_init_done``. The time window's four events set bits 23:20. The set wins over a clearing write in the same cycle, so no event is
@@ -242,6 +277,11 @@ Requests that meet
 * ``CFG_APPLY`` while frames are in flight. Shadowed registers of every unit take effect
   at the same pulse, and a frame decided before it keeps its decision.
 * A counter read while a carry is in flight. The read waits one cycle.
+* A write of ``CFG_APPLY`` bit 0 in the cycle that the timed apply fires. One pulse.
+* An arming or a cancel in the cycle that an armed apply would fire. The armed apply is
+  replaced or cancelled and gives no pulse. Bits 1 and 2 in one write leave nothing armed.
+* A step of the PTP time while armed. The apply stays armed and fires when the stepped
+  time reaches it, or four edges after the step if the step went past it.
 * A late ack from a unit that timed out, while the host is idle, during an access to
   another window, or in the request cycle or the wait of the next access to the same
   window. It is discarded and counted in every case, and the next access gets its own
@@ -336,6 +376,40 @@ driver gives each frame's first cell with noise on later cells, so the expected 
    * - ``irq_time``
      - Each of the four events of the time window sets its bit of ``IRQ_STATUS`` (23:20),
        raises ``irq`` only while its enable is set, and is cleared by writing 1
+   * - ``timed_apply``
+     - Ten armed times, within a second and across one, 300 ns to 20 us ahead, with
+       increments of 0.25, 2.78 (the reset value), 3.5, 4, 6.4 and 255.99 ns, and a time
+       that 4 ns steps hit exactly. One pulse each, within one cycle of the reach edge, and
+       ``TIMED_ARMED`` set while armed and clear after
+   * - ``timed_past``
+     - Times 100 ns and 2 s in the past are refused with ``ERR_PAST`` and no pulse.
+       ``ERR_PAST`` is kept by a write of zero and cleared by a write of 1. Times 0 to 80 ns
+       ahead of the arming write, 2 ns apart: each is refused exactly when the testbench's
+       clock reaches it at ``W+3`` or earlier, and otherwise gives one pulse within one
+       cycle of the reach edge. The sweep must see both outcomes
+   * - ``timed_rearm``
+     - Re-arming with an earlier and with a later time fires only at the new time, and a
+       rewrite of ``APPLY_TIME`` after arming leaves the armed time
+   * - ``timed_cancel``
+     - A cancel before the time, bits 1 and 2 in one write, a time 5 s ahead cancelled
+       after 2,000 cycles and a cancel while idle. No pulse and ``TIMED_ARMED`` clear
+   * - ``timed_meet``
+     - A write of bit 0 swept over 24 cycles around the timed apply. The pulses follow
+       exactly the edge after the write's handshake and the reach edge, one pulse when they
+       are the same edge, which must happen in at least one trial
+   * - ``timed_step``
+     - Steps forward and back while armed leave the apply armed, and it fires within one
+       cycle of the stepped time's reach edge. A step past the time fires within four
+       cycles of the step
+
+In the timed tests the testbench keeps its own PTP clock, adds its increment at every edge
+with the carry and rollover of ``doc/time.rst``, drives ``now`` two edges late and
+``step`` with the first stepped value, and records ``T(n)`` for every edge. The reach edge
+of a time is taken from that record. ``make test-host`` passes all 13 tests. All 24 timed
+pulses of ``timed_apply``, ``timed_past`` and ``timed_rearm`` follow the reach edge
+itself, as do the two of ``timed_step`` that do not step past the time. The step past the
+time fires 4 cycles after the step, as the rule above gives. The sweep of ``timed_past``
+had 30 armings refused and 11 fired.
 
 The cell interface allows ``done`` in consecutive cycles, because the buffer manager
 registers each pulse before it merges it with its own. The checker once forbade it, which
@@ -345,8 +419,9 @@ assertion was removed.
 Synthesized alone for ASAP7 at the slow corner, with 500 ps of input and output delay, the
 unit has 12,356 cells, 3,944 of them flops, and meets the 2,778 ps clock with 137 ps to
 spare by the synthesis estimate. The longest path is the reset fanout to the entry queue.
-These figures were taken before the second metadata beat, the wider cell slots and the
-time window were added, and have not been measured again. The unit's layout on the
+These figures were taken before the second metadata beat, the wider cell slots, the
+time window and the timed apply were added, and have not been measured again. The timed
+apply adds 351 flops by count of its registers. The unit's layout on the
 current RTL meets both corners (``make pnr-kt_host``, ``doc/layout.rst``).
 
 Limits
@@ -357,3 +432,8 @@ Limits
   that comes before any cell of its frame still pulses ``done``.
 * The CPU can tell an aborted frame from a good one only by its length, because the
   stream has no error sideband.
+* The timed apply predicts four increments ahead. A step back that lands within those
+  four edges before the armed time can fire the apply early, and a change of the
+  increment shifts the prediction by four times the change for the next five edges.
+  Software should not step the time or change the increment within a few cycles of an
+  armed time.

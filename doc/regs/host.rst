@@ -64,7 +64,7 @@ Writes to read-only registers are ignored and complete with OKAY.
      - 0
      - Writing 1 to bit 0 applies every shadowed register of the block. Writing 1 to bit 1
        arms a timed apply at ``APPLY_TIME``, and writing 1 to bit 2 cancels an armed one.
-       Reads return 0.
+       A write with bits 1 and 2 both set leaves nothing armed. Reads return 0.
    * - 0x0014
      - ``LATE_ANSWERS``
      - RO
@@ -192,10 +192,13 @@ new settings. Shadowed registers written after ``CFG_APPLY`` wait for the next o
 A timed apply gives the same pulse at the core edge at which the PTP time reaches
 ``APPLY_TIME`` (the first edge ``n`` with ``T(n) >= APPLY_TIME``, ``doc/time.rst``), in
 the cycle after that edge. Arming copies ``APPLY_TIME``, so it may be rewritten at once
-for the next apply. Arming again while armed replaces the armed time. A time already
-reached at the arming write is refused and sets ``ERR_PAST``. A step of the PTP time does
-not cancel an armed apply, which then fires when the stepped time reaches it. A write of
-bit 0 and a timed apply in one cycle give one pulse.
+for the next apply. Arming again while armed replaces the armed time. With ``W`` the core
+edge at which the arming write's handshake completes, a time already reached at edge
+``W+3`` is refused and sets ``ERR_PAST``, and any later time is armed. A step of the PTP
+time does not cancel an armed apply, which then fires when the stepped time reaches it.
+If the step itself takes the time past ``APPLY_TIME``, the pulse follows edge ``s+4``,
+where ``s`` is the edge of the step. A write of bit 0 and a timed apply in one cycle give
+one pulse.
 
 Frames to the CPU
 ^^^^^^^^^^^^^^^^^

@@ -1,5 +1,6 @@
 rtl/common/kt_pkg.sv
 rtl/common/kt_reg_if.sv
+rtl/common/kt_time_if.sv
 rtl/common/kt_frame_if.sv
 rtl/common/kt_cell_if.sv
 rtl/common/kt_ram_1r1w.sv

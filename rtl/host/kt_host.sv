@@ -57,6 +57,9 @@ module kt_host
     kt_frame_if.src cpu_inject,
     kt_cell_if.snk  cpu_stream,
 
+    // PTP TIME
+    kt_time_if.snk time_bus,
+
     input logic                 bm_init_done,
     input logic [NUM_PORTS-1:0] port_up,
     input logic [NUM_PORTS-1:0] port_enabled
@@ -142,6 +145,8 @@ module kt_host
       .ack_tag          (window_ack_tag[UNIT_HOST]),
       .apply            (apply),
       .late_answer      (late_answer),
+      .time_now         (time_bus.now),
+      .time_step        (time_bus.step),
       .port_events      (port_events),
       .classifier_events(classifier_regs.events),
       .fdb_events       (fdb_regs.events),

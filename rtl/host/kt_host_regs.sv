@@ -22,6 +22,10 @@ module kt_host_regs
     output logic                    apply,
     input  logic                    late_answer, // the bus discarded a stale answer
 
+    // PTP TIME
+    input ptp_time_t time_now,  // T(n-2) after core edge n
+    input logic      time_step, // time_now is the first value after a step
+
     // INTERRUPT SOURCES
     input  logic [NUM_PORTS-1:0][3:0] port_events,
     input  logic [          3:0]      classifier_events,
@@ -56,6 +60,10 @@ module kt_host_regs
   localparam logic [REG_OFFSET_W-1:0] ADDR_IRQ_ENABLE = 16'h0024;
   localparam logic [REG_OFFSET_W-1:0] ADDR_IRQ_PORT_STATUS = 16'h0028;
   localparam logic [REG_OFFSET_W-1:0] ADDR_IRQ_PORT_ENABLE = 16'h002C;
+  localparam logic [REG_OFFSET_W-1:0] ADDR_APPLY_TIME_NS = 16'h0030;
+  localparam logic [REG_OFFSET_W-1:0] ADDR_APPLY_TIME_SEC_LO = 16'h0034;
+  localparam logic [REG_OFFSET_W-1:0] ADDR_APPLY_TIME_SEC_HI = 16'h0038;
+  localparam logic [REG_OFFSET_W-1:0] ADDR_APPLY_STATUS = 16'h003C;
   localparam logic [7:0] COUNTER_PAGE = 8'h01;  // counters at 0x0100, 8 octets apart
 
   localparam logic [31:0] ID_VALUE = 32'h4B54_5357;  // "KTSW"
@@ -73,6 +81,19 @@ module kt_host_regs
   localparam int unsigned IRQ_TIME = 20;
   localparam int unsigned IRQ_W = 24;
   localparam int unsigned PORT_IRQ_W = 4 * NUM_PORTS;
+
+  // CFG_APPLY and APPLY_STATUS bits
+  localparam int unsigned APPLY_NOW = 0;
+  localparam int unsigned APPLY_ARM = 1;
+  localparam int unsigned APPLY_CANCEL = 2;
+  localparam int unsigned STATUS_ERR_PAST = 1;
+
+  // Timed apply
+  localparam int unsigned SEC_HI_W = SEC_W - 32;
+  localparam int unsigned INC_W = INC_NS_W + FRAC_W;  // measured increment, ns and fraction
+  localparam int unsigned LEAD_SHIFT = 2;  // predict 2^LEAD_SHIFT increments ahead
+  localparam int unsigned LEAD_W = INC_W + LEAD_SHIFT;
+  localparam int unsigned TARGET_W = NS_W + 1;  // up to two seconds of nanoseconds
 
   // Counters
   typedef enum logic [2:0] {
@@ -118,6 +139,32 @@ module kt_host_regs
   logic                               irq_q;
   logic                               irq_next;
   logic                               init_done_q;
+
+  logic                               apply_write;
+  logic                               arm_write;
+  logic                               cancel_write;
+  logic                               apply_now;
+  logic [        NS_W-1:0]            apply_ns_q;
+  logic [       SEC_W-1:0]            apply_sec_q;
+  logic                               armed_q;
+  logic                               first_check_q;
+  logic                               err_past_q;
+  logic [       SEC_W-1:0]            armed_sec_q;
+  logic [       SEC_W-1:0]            armed_sec_before_q;
+  logic [        NS_W-1:0]            armed_ns_q;
+  logic [       INC_W-1:0]            now_low_q;
+  logic [       INC_W-1:0]            increment_q;
+  logic [      LEAD_W-1:0]            lead;
+  logic [   NS_W+FRAC_W:0]            lead_sum;
+  logic [    TARGET_W-1:0]            lead_ns_q;
+  logic [    TARGET_W-1:0]            target_q;
+  logic                               sec_after_q;
+  logic                               sec_near_q;
+  logic                               check_valid_q;
+  logic                               decide;
+  logic                               reached;
+  logic                               timed_fire;
+  logic                               timed_refuse;
 
   // COUNTERS
   assign counter_count[CNT_CPU_RX_FRAMES] = to_cpu_frame;
@@ -175,20 +222,27 @@ module kt_host_regs
     hit        = 1'b1;
     read_value = '0;
     unique case (addr)
-      ADDR_ID:              read_value = ID_VALUE;
-      ADDR_VERSION:         read_value = VERSION_VALUE;
-      ADDR_CONFIG:          read_value = {16'(NUM_CELLS), 12'd0, 4'(NUM_PORTS)};
+      ADDR_ID:                read_value = ID_VALUE;
+      ADDR_VERSION:           read_value = VERSION_VALUE;
+      ADDR_CONFIG:            read_value = {16'(NUM_CELLS), 12'd0, 4'(NUM_PORTS)};
       ADDR_STATUS: begin
         read_value[0]     = bm_init_done;
         read_value[15:8]  = 8'(port_up);
         read_value[23:16] = 8'(port_enabled);
       end
-      ADDR_CFG_APPLY:       read_value = '0;
-      ADDR_LATE_ANSWERS:    read_value = late_count_q;
-      ADDR_IRQ_STATUS:      read_value = 32'(irq_status_q);
-      ADDR_IRQ_ENABLE:      read_value = 32'(irq_enable_q);
-      ADDR_IRQ_PORT_STATUS: read_value = 32'(port_status_q);
-      ADDR_IRQ_PORT_ENABLE: read_value = 32'(port_enable_q);
+      ADDR_CFG_APPLY:         read_value = '0;
+      ADDR_LATE_ANSWERS:      read_value = late_count_q;
+      ADDR_IRQ_STATUS:        read_value = 32'(irq_status_q);
+      ADDR_IRQ_ENABLE:        read_value = 32'(irq_enable_q);
+      ADDR_IRQ_PORT_STATUS:   read_value = 32'(port_status_q);
+      ADDR_IRQ_PORT_ENABLE:   read_value = 32'(port_enable_q);
+      ADDR_APPLY_TIME_NS:     read_value = 32'(apply_ns_q);
+      ADDR_APPLY_TIME_SEC_LO: read_value = apply_sec_q[31:0];
+      ADDR_APPLY_TIME_SEC_HI: read_value = 32'(apply_sec_q[SEC_W-1:32]);
+      ADDR_APPLY_STATUS: begin
+        read_value[0]               = armed_q;
+        read_value[STATUS_ERR_PAST] = err_past_q;
+      end
       default: begin
         hit = counter_hit;
         for (int index = 0; index < NUM_COUNTERS; index++) begin
@@ -243,11 +297,139 @@ module kt_host_regs
   end
 
   // CONFIGURATION APPLY
+  assign apply_write = write && addr == ADDR_CFG_APPLY && wstrb[0];
+  assign apply_now = apply_write && wdata[APPLY_NOW];
+  assign arm_write = apply_write && wdata[APPLY_ARM];
+  assign cancel_write = apply_write && wdata[APPLY_CANCEL];
+
+  // A write of bit 0 and a timed apply in the same cycle load this one flop, so the units
+  // see a single pulse.
   always_ff @(posedge core_clk) begin
     if (!core_rst_n) begin
       apply_q <= 1'b0;
-    end else if (write || apply_q) begin
-      apply_q <= write && (addr == ADDR_CFG_APPLY) && wstrb[0] && wdata[0];
+    end else if (write || apply_q || timed_fire) begin
+      apply_q <= apply_now || timed_fire;
+    end
+  end
+
+  // APPLY TIME
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      apply_ns_q <= '0;
+    end else if (write && addr == ADDR_APPLY_TIME_NS) begin
+      apply_ns_q <= (apply_ns_q & ~strobe_mask[NS_W-1:0]) | (wdata[NS_W-1:0] & strobe_mask[NS_W-1:0]);
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      apply_sec_q[31:0] <= '0;
+    end else if (write && addr == ADDR_APPLY_TIME_SEC_LO) begin
+      apply_sec_q[31:0] <= (apply_sec_q[31:0] & ~strobe_mask) | (wdata & strobe_mask);
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      apply_sec_q[SEC_W-1:32] <= '0;
+    end else if (write && addr == ADDR_APPLY_TIME_SEC_HI) begin
+      apply_sec_q[SEC_W-1:32] <= (apply_sec_q[SEC_W-1:32] & ~strobe_mask[SEC_HI_W-1:0])
+          | (wdata[SEC_HI_W-1:0] & strobe_mask[SEC_HI_W-1:0]);
+    end
+  end
+
+  // ARMED TIME
+  // Arming copies the apply time, so software may rewrite it at once. A cancel in the same
+  // write wins.
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      armed_sec_q        <= '0;
+      armed_sec_before_q <= '0;
+      armed_ns_q         <= '0;
+    end else if (arm_write) begin
+      armed_sec_q        <= apply_sec_q;
+      armed_sec_before_q <= apply_sec_q - SEC_W'(1);
+      armed_ns_q         <= apply_ns_q;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      armed_q       <= 1'b0;
+      first_check_q <= 1'b0;
+    end else if (arm_write || cancel_write || decide) begin
+      armed_q       <= arm_write ? !cancel_write : armed_q && !cancel_write && !reached;
+      first_check_q <= arm_write && !cancel_write;
+    end
+  end
+
+  // MEASURED INCREMENT
+  // The low 40 bits of the time bus step by the increment even across a second, because
+  // 10^9 is a multiple of 2^8. The difference that holds a step is not taken.
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      now_low_q <= '0;
+    end else if (now_low_q != {time_now.ns[INC_NS_W-1:0], time_now.frac}) begin
+      now_low_q <= {time_now.ns[INC_NS_W-1:0], time_now.frac};
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      increment_q <= '0;
+    end else if (!time_step) begin
+      increment_q <= {time_now.ns[INC_NS_W-1:0], time_now.frac} - now_low_q;
+    end
+  end
+
+  // REACH CHECK, FIRST STAGE
+  // The time bus is two cycles late and the check takes two more, so the check predicts the
+  // time four increments ahead of time_now. The sum is left unnormalized and compared with
+  // the apply time's nanoseconds, plus 10^9 when the apply time is in the next second.
+  assign lead = {increment_q, LEAD_SHIFT'(0)};
+  assign lead_sum = {1'b0, time_now.ns, time_now.frac} + (NS_W + FRAC_W + 1)'(lead);
+
+  // The fraction of the sum only carries into the nanoseconds.
+  logic unused_fraction;
+  assign unused_fraction = ^lead_sum[FRAC_W-1:0];
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      lead_ns_q   <= '0;
+      target_q    <= '0;
+      sec_after_q <= 1'b0;
+      sec_near_q  <= 1'b0;
+    end else if (armed_q) begin
+      lead_ns_q <= lead_sum[NS_W+FRAC_W:FRAC_W];
+      target_q    <= (time_now.sec == armed_sec_q) ? TARGET_W'(armed_ns_q)
+          : TARGET_W'(armed_ns_q) + TARGET_W'(NS_PER_SEC);
+      sec_after_q <= time_now.sec > armed_sec_q;
+      sec_near_q <= time_now.sec == armed_sec_q || time_now.sec == armed_sec_before_q;
+    end
+  end
+
+  // The first stage is valid from the second cycle of an arming on.
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      check_valid_q <= 1'b0;
+    end else if (check_valid_q != (armed_q && !arm_write && !cancel_write)) begin
+      check_valid_q <= armed_q && !arm_write && !cancel_write;
+    end
+  end
+
+  // REACH CHECK, SECOND STAGE
+  // The first check after an arming refuses a time already reached. An arming or cancel in
+  // the same cycle replaces the check.
+  assign decide = armed_q && check_valid_q && !arm_write && !cancel_write;
+  assign reached = sec_after_q || (sec_near_q && lead_ns_q >= target_q);
+  assign timed_fire = decide && reached && !first_check_q;
+  assign timed_refuse = decide && reached && first_check_q;
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      err_past_q <= 1'b0;
+    end else if (timed_refuse || (write && addr == ADDR_APPLY_STATUS && wstrb[0])) begin
+      err_past_q <= timed_refuse || (err_past_q && !wdata[STATUS_ERR_PAST]);
     end
   end
 

@@ -294,6 +294,7 @@ module kt_switch
       .time_regs        (time_regs),
       .cpu_inject       (context_words[CPU_CONTEXT]),
       .cpu_stream       (stream_cells[CPU_CONTEXT]),
+      .time_bus         (time_bus),
       .bm_init_done     (bm_init_done),
       .port_up          (port_up),
       .port_enabled     (port_enabled)

@@ -12,10 +12,6 @@ lint_off -rule UNUSEDPARAM -file "*rtl/rx_mm/kt_rx_mm.sv" -match "*PORT*"
 // A transmit port reads only the two-step bits of the meta word, and only the CPU sink
 // reads all of it.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kt_cell_if.sv" -match "*meta*"
-// The local times of the MAC Merge units follow the marks, and no unit of the switch reads
-// the core time or the step pulse of the time bus yet.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kt_time_if.sv" -match "*now*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kt_time_if.sv" -match "*step*"
 // Commit at start and the gate checks are being wired: frame starts, refusals, start
 // permits and the transmit reports are driven, and not yet read.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kt_cell_if.sv" -match "*start*"

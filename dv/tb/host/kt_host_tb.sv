@@ -101,6 +101,67 @@ module kt_host_tb #(
   assign cpu_stream.meta      = cell_meta;
   assign cpu_stream.data      = cell_data;
 
+  // PTP TIME
+  // The testbench keeps its own clock: time_t0 is T(n) after edge n, and the bus carries
+  // T(n-2). A jump loads a new time at the next edge and raises step with that value on
+  // the bus two edges later.
+  kt_time_if time_bus ();
+  ptp_time_t                  time_t0;
+  ptp_time_t                  time_t1;
+  logic                       step_t0;
+  logic                       step_t1;
+  logic      [INC_NS_W-1:0]   inc_ns = 8'd2;
+  logic      [  FRAC_W-1:0]   inc_frac = 32'hC71C_71C7;
+  ptp_time_t                  jump_to;
+  int unsigned                jump_requests = 0;
+  int unsigned                jumps_done = 0;
+  ptp_time_t                  time_at         [longint];  // T(n) by edge n
+
+  localparam longint unsigned NS_PER_SECOND = 64'd1_000_000_000;
+
+  function automatic ptp_time_t time_add(ptp_time_t value, logic [INC_NS_W-1:0] ns,
+                                         logic [FRAC_W-1:0] frac);
+    logic   [FRAC_W:0] fraction;
+    longint unsigned   nanoseconds;
+    fraction = {1'b0, value.frac} + {1'b0, frac};
+    nanoseconds = longint'(value.ns) + longint'(ns) + longint'(fraction[FRAC_W]);
+    value.frac = fraction[FRAC_W-1:0];
+    if (nanoseconds >= NS_PER_SECOND) begin
+      nanoseconds -= NS_PER_SECOND;
+      value.sec++;
+    end
+    value.ns = NS_W'(nanoseconds);
+    return value;
+  endfunction
+
+  always @(posedge core_clk) begin
+    time_at[cycle] = time_t0;
+    if (!core_rst_n) begin
+      time_t0       <= '0;
+      time_t1       <= '0;
+      step_t0       <= 1'b0;
+      step_t1       <= 1'b0;
+      time_bus.now  <= '0;
+      time_bus.step <= 1'b0;
+    end else begin
+      if (jump_requests != jumps_done) begin
+        jumps_done <= jump_requests;
+        time_t0    <= time_add(jump_to, inc_ns, inc_frac);
+        step_t0    <= 1'b1;
+      end else begin
+        time_t0 <= time_add(time_t0, inc_ns, inc_frac);
+        step_t0 <= 1'b0;
+      end
+      time_t1       <= time_t0;
+      step_t1       <= step_t0;
+      time_bus.now  <= time_t1;
+      time_bus.step <= step_t1;
+    end
+  end
+
+  assign time_bus.mark_toggle = 1'b0;
+  assign time_bus.mark        = '0;
+
   kt_host #(
       .NUM_PORTS(NUM_PORTS),
       .NUM_CELLS(4096)
@@ -145,6 +206,7 @@ module kt_host_tb #(
       .time_regs        (time_regs),
       .cpu_inject       (cpu_inject),
       .cpu_stream       (cpu_stream),
+      .time_bus         (time_bus),
       .bm_init_done     (1'b1),
       .port_up          ('0),
       .port_enabled     ('0)
@@ -1088,6 +1150,386 @@ module kt_host_tb #(
     end
   endtask
 
+  // TIMED APPLY
+  localparam int unsigned HOST_CFG_APPLY = 'h0010;
+  localparam int unsigned HOST_APPLY_TIME_NS = 'h0030;
+  localparam int unsigned HOST_APPLY_TIME_SEC_LO = 'h0034;
+  localparam int unsigned HOST_APPLY_TIME_SEC_HI = 'h0038;
+  localparam int unsigned HOST_APPLY_STATUS = 'h003C;
+  localparam logic [31:0] CFG_APPLY_NOW = 32'h1;
+  localparam logic [31:0] CFG_APPLY_ARM = 32'h2;
+  localparam logic [31:0] CFG_APPLY_CANCEL = 32'h4;
+  localparam logic [31:0] STATUS_ARMED = 32'h1;
+  localparam logic [31:0] STATUS_ERR_PAST = 32'h2;
+  localparam int unsigned APPLY_SETTLE = 16;  // cycles watched after a pulse for another
+
+  longint apply_edges[$];  // edge n of each apply pulse, seen in the cycle after it
+  longint cfg_write_edge = -1;  // handshake edge of the last CFG_APPLY write
+  int unsigned exact_edges = 0;  // timed pulses on the reach edge itself
+  int unsigned timed_pulses = 0;
+
+  always @(posedge core_clk) begin
+    if (core_rst_n && sched_regs.apply) apply_edges.push_back(cycle);
+    if (s_axil_awvalid && s_axil_awready && s_axil_wvalid && s_axil_wready
+        && s_axil_awaddr == address(WINDOW_HOST, HOST_CFG_APPLY)) begin
+      cfg_write_edge = cycle + 1;
+    end
+  end
+
+  function automatic bit time_reached(ptp_time_t value, ptp_time_t target);
+    return value.sec > target.sec || (value.sec == target.sec && value.ns >= target.ns);
+  endfunction
+
+  // Whole nanoseconds of the current time plus an offset, without fraction.
+  function automatic ptp_time_t time_from_now(longint offset);
+    ptp_time_t value;
+    longint    total;
+    total = longint'(time_t0.sec) * longint'(NS_PER_SECOND) + longint'(time_t0.ns) + offset;
+    value.sec = SEC_W'(total / longint'(NS_PER_SECOND));
+    value.ns = NS_W'(total % longint'(NS_PER_SECOND));
+    value.frac = '0;
+    return value;
+  endfunction
+
+  // First edge after a given one at which the testbench's clock reaches a time.
+  function automatic longint reach_edge(longint after, ptp_time_t target);
+    for (longint edge_index = after + 1; edge_index < cycle; edge_index++) begin
+      if (time_at.exists(edge_index) && time_reached(time_at[edge_index], target)) begin
+        return edge_index;
+      end
+    end
+    return -1;
+  endfunction
+
+  task automatic host_write(int unsigned offset, logic [31:0] data, string what);
+    logic [1:0] resp;
+    axil_write(address(WINDOW_HOST, offset), data, 4'b1111, resp);
+    expect_value({what, " response"}, 32'(resp), 32'(RESP_OKAY));
+  endtask
+
+  task automatic host_read(int unsigned offset, output logic [31:0] data);
+    logic [1:0] resp;
+    axil_read(address(WINDOW_HOST, offset), data, resp);
+    checks++;
+    if (resp !== RESP_OKAY) fail($sformatf("host read of 0x%04h answered %0d", offset, resp));
+  endtask
+
+  task automatic apply_time_write(ptp_time_t target);
+    host_write(HOST_APPLY_TIME_NS, 32'(target.ns), "APPLY_TIME_NS");
+    host_write(HOST_APPLY_TIME_SEC_LO, target.sec[31:0], "APPLY_TIME_SEC_LO");
+    host_write(HOST_APPLY_TIME_SEC_HI, 32'(target.sec[SEC_W-1:32]), "APPLY_TIME_SEC_HI");
+  endtask
+
+  task automatic arm(ptp_time_t target);
+    apply_time_write(target);
+    host_write(HOST_CFG_APPLY, CFG_APPLY_ARM, "arming write");
+  endtask
+
+  task automatic expect_status(logic [31:0] wanted, string what);
+    logic [31:0] data;
+    host_read(HOST_APPLY_STATUS, data);
+    expect_value({what, ": APPLY_STATUS"}, data, wanted);
+  endtask
+
+  task automatic jump(longint unsigned sec, longint unsigned ns,
+                      logic [FRAC_W-1:0] frac = 32'h1234_5678);
+    jump_to.sec   <= SEC_W'(sec);
+    jump_to.ns    <= NS_W'(ns);
+    jump_to.frac  <= frac;
+    jump_requests <= jump_requests + 1;
+    repeat (8) @(posedge core_clk);
+  endtask
+
+  task automatic set_increment(logic [INC_NS_W-1:0] ns, logic [FRAC_W-1:0] frac);
+    inc_ns   <= ns;
+    inc_frac <= frac;
+    repeat (8) @(posedge core_clk);
+  endtask
+
+  // Pulses on edges after a given one, once the clock has passed a time and settled.
+  task automatic pulses_after(longint after, ptp_time_t limit, output longint edges[$]);
+    while (!time_reached(time_t0, limit)) @(posedge core_clk);
+    repeat (APPLY_SETTLE) @(posedge core_clk);
+    edges = apply_edges.find(edge_index) with (edge_index > after);
+  endtask
+
+  // One pulse within a cycle of the edge at which the time is reached, and none other. A
+  // step past the time may be later by the given number of cycles.
+  longint last_pulse_edge = -1;
+
+  task automatic expect_timed_pulse(longint after, ptp_time_t target, string what,
+                                    int unsigned late = 1);
+    longint edges[$];
+    longint reach;
+    pulses_after(after, target, edges);
+    reach = reach_edge(after, target);
+    checks++;
+    if (edges.size() != 1) begin
+      fail($sformatf("%s: %0d pulses after edge %0d, one expected", what, edges.size(), after));
+    end else if (edges[0] < reach - 1 || edges[0] > reach + longint'(late)) begin
+      fail($sformatf("%s: pulse after edge %0d, time reached at edge %0d", what, edges[0],
+                     reach));
+    end else begin
+      timed_pulses++;
+      if (edges[0] == reach) exact_edges++;
+      else $display("%s: pulse %0d cycles from the reach edge", what, edges[0] - reach);
+    end
+    if (edges.size() != 0) last_pulse_edge = edges[0];
+  endtask
+
+  task automatic expect_no_pulse(longint after, ptp_time_t limit, string what);
+    longint edges[$];
+    pulses_after(after, limit, edges);
+    checks++;
+    if (edges.size() != 0) fail($sformatf("%s: pulse after edge %0d", what, edges[0]));
+  endtask
+
+  task automatic report_edges();
+    $display("timed pulses: %0d, %0d on the reach edge itself", timed_pulses, exact_edges);
+  endtask
+
+  // Times in one second and across a second, several increments, a time on an exact edge.
+  task automatic timed_case(longint unsigned sec, longint unsigned ns, longint offset,
+                            logic [INC_NS_W-1:0] ns_step, logic [FRAC_W-1:0] frac_step,
+                            string what);
+    ptp_time_t target;
+    longint    start;
+    set_increment(ns_step, frac_step);
+    jump(sec, ns);
+    start  = cycle;
+    target = time_from_now(offset);
+    arm(target);
+    expect_status(STATUS_ARMED, {what, " armed"});
+    expect_timed_pulse(start, target, what);
+    expect_status(0, {what, " after the pulse"});
+  endtask
+
+  task automatic test_timed_apply();
+    ptp_time_t target;
+    longint    start;
+
+    timed_case(1, 0, 400, 8'd2, 32'hC71C_71C7, "within a second");
+    timed_case(2, 999_999_800, 700, 8'd2, 32'hC71C_71C7, "next second");
+    timed_case(3, 999_999_700, 300, 8'd2, 32'hC71C_71C7, "start of the next second");
+    timed_case(4, 500_000_000, 20_000, 8'd2, 32'hC71C_71C7, "20 us ahead");
+    timed_case(5, 999_999_000, 1_600, 8'd4, 32'h0000_0000, "4 ns steps");
+    timed_case(6, 999_999_000, 1_337, 8'd6, 32'h6666_6666, "6.4 ns steps");
+    timed_case(7, 999_990_000, 12_345, 8'd255, 32'hFFFF_FFFF, "largest increment");
+    timed_case(8, 100, 333, 8'd0, 32'h4000_0000, "0.25 ns steps");
+    timed_case(9, 999_999_990, 1_000, 8'd3, 32'h8000_0000, "3.5 ns steps");
+
+    // 4 ns steps from a whole nanosecond hit the time exactly.
+    set_increment(8'd4, 32'h0);
+    jump(10, 0, 32'h0);
+    target = time_from_now(1_000);
+    start  = cycle;
+    arm(target);
+    expect_timed_pulse(start, target, "time on an exact edge");
+    checks++;
+    if (time_at[reach_edge(start, target)] != target) fail("exact case did not hit the time");
+    report_edges();
+  endtask
+
+  // Arming at or after the time is refused. Around the arming write, the refusal and the
+  // pulse must agree with the reach edge.
+  task automatic test_timed_past();
+    ptp_time_t target;
+    longint    start;
+    longint    edges[$];
+    longint    reach;
+    int unsigned refused = 0;
+    int unsigned fired = 0;
+    logic [31:0] data;
+
+    jump(20, 500_000_000);
+    target = time_from_now(-100);
+    start  = cycle;
+    arm(target);
+    expect_status(STATUS_ERR_PAST, "time in the past");
+    expect_no_pulse(start, time_from_now(1_000), "time in the past");
+    target = time_from_now(-2 * longint'(NS_PER_SECOND));
+    arm(target);
+    expect_status(STATUS_ERR_PAST, "time two seconds back");
+    host_write(HOST_APPLY_STATUS, 32'h0, "APPLY_STATUS write of zero");
+    expect_status(STATUS_ERR_PAST, "ERR_PAST kept by a write of zero");
+    host_write(HOST_APPLY_STATUS, STATUS_ERR_PAST, "ERR_PAST clear");
+    expect_status(0, "ERR_PAST cleared");
+
+    // Sweep the time over the arming write.
+    for (longint offset = 0; offset <= 80; offset += 2) begin
+      target = time_from_now(offset);
+      apply_time_write(target);
+      start = cycle;
+      host_write(HOST_CFG_APPLY, CFG_APPLY_ARM, "sweep arming");
+      host_read(HOST_APPLY_STATUS, data);
+      pulses_after(start, time_from_now(200), edges);
+      reach = reach_edge(start, target);
+      checks++;
+      if (data == STATUS_ERR_PAST) begin
+        refused++;
+        if (edges.size() != 0) fail($sformatf("offset %0d: refused and fired", offset));
+        if (reach > cfg_write_edge + 3) begin
+          fail($sformatf("offset %0d: refused, reached at W+%0d", offset, reach - cfg_write_edge));
+        end
+        host_write(HOST_APPLY_STATUS, STATUS_ERR_PAST, "ERR_PAST clear");
+      end else if (data == STATUS_ARMED || data == 0) begin
+        fired++;
+        if (reach <= cfg_write_edge + 3) begin
+          fail($sformatf("offset %0d: armed, reached at W+%0d", offset, reach - cfg_write_edge));
+        end
+        if (edges.size() != 1) begin
+          fail($sformatf("offset %0d: %0d pulses", offset, edges.size()));
+        end else if (edges[0] < reach - 1 || edges[0] > reach + 1) begin
+          fail($sformatf("offset %0d: pulse after edge %0d, reached at %0d", offset, edges[0],
+                         reach));
+        end else begin
+          timed_pulses++;
+          if (edges[0] == reach) exact_edges++;
+        end
+      end else begin
+        fail($sformatf("offset %0d: APPLY_STATUS 0x%08h", offset, data));
+      end
+    end
+    $display("sweep: %0d refused, %0d fired", refused, fired);
+    checks++;
+    if (refused == 0 || fired == 0) fail("the sweep did not cross the arming write");
+    report_edges();
+  endtask
+
+  // Arming while armed replaces the time, and the apply time may be rewritten once armed.
+  task automatic test_timed_rearm();
+    ptp_time_t first;
+    ptp_time_t second;
+    longint    start;
+
+    jump(30, 999_998_000);
+    first  = time_from_now(3_000);
+    second = time_from_now(1_500);
+    start  = cycle;
+    arm(first);
+    arm(second);
+    expect_status(STATUS_ARMED, "re-armed earlier");
+    expect_timed_pulse(start, second, "re-armed earlier");
+    expect_no_pulse(last_pulse_edge, first, "first time after re-arming earlier");
+
+    first  = time_from_now(1_000);
+    second = time_from_now(2_500);
+    start  = cycle;
+    arm(first);
+    arm(second);
+    expect_no_pulse(start, first, "first time after re-arming later");
+    expect_timed_pulse(start, second, "re-armed later");
+
+    first = time_from_now(1_200);
+    start = cycle;
+    arm(first);
+    apply_time_write(time_from_now(400));
+    expect_status(STATUS_ARMED, "apply time rewritten");
+    expect_timed_pulse(start, first, "armed copy kept");
+    report_edges();
+  endtask
+
+  // A cancel clears an armed apply, and bit 2 wins over bit 1 in one write.
+  task automatic test_timed_cancel();
+    ptp_time_t target;
+    longint    start;
+
+    jump(40, 0);
+    target = time_from_now(1_500);
+    start  = cycle;
+    arm(target);
+    host_write(HOST_CFG_APPLY, CFG_APPLY_CANCEL, "cancel");
+    expect_status(0, "cancelled");
+    expect_no_pulse(start, time_from_now(2_000), "cancelled");
+
+    target = time_from_now(600);
+    start  = cycle;
+    apply_time_write(target);
+    host_write(HOST_CFG_APPLY, CFG_APPLY_ARM | CFG_APPLY_CANCEL, "arm and cancel");
+    expect_status(0, "arm and cancel");
+    expect_no_pulse(start, time_from_now(1_000), "arm and cancel");
+
+    target = time_from_now(5 * longint'(NS_PER_SECOND));
+    start  = cycle;
+    arm(target);
+    repeat (2_000) @(posedge core_clk);
+    expect_status(STATUS_ARMED, "five seconds ahead");
+    host_write(HOST_CFG_APPLY, CFG_APPLY_CANCEL, "cancel of a far time");
+    expect_status(0, "far time cancelled");
+    expect_no_pulse(start, time_from_now(100), "far time");
+
+    start = cycle;
+    host_write(HOST_CFG_APPLY, CFG_APPLY_CANCEL, "cancel while idle");
+    expect_status(0, "cancel while idle");
+    expect_no_pulse(start, time_from_now(200), "cancel while idle");
+  endtask
+
+  // A write of bit 0 meeting the timed apply gives one pulse. The write is swept over the
+  // reach edge, so one trial lands in the same cycle.
+  task automatic test_timed_meet();
+    ptp_time_t   target;
+    longint      start;
+    longint      edges[$];
+    longint      reach;
+    longint      wanted[$];
+    int unsigned meetings = 0;
+
+    jump(50, 0);
+    for (int delay = 0; delay < 24; delay++) begin
+      string what;
+      what   = $sformatf("write %0d cycles late", delay);
+      target = time_from_now(800);
+      start  = cycle;
+      arm(target);
+      while (!time_reached(time_from_now(60), target)) @(posedge core_clk);
+      repeat (delay) @(posedge core_clk);
+      host_write(HOST_CFG_APPLY, CFG_APPLY_NOW, "apply write");
+      pulses_after(start, time_from_now(100), edges);
+      reach  = reach_edge(start, target);
+      wanted = '{cfg_write_edge + 1};
+      if (cfg_write_edge + 1 != reach) wanted.push_back(reach);
+      wanted.sort();
+      checks++;
+      if (edges.size() != wanted.size() || edges[0] != wanted[0]
+          || edges[edges.size()-1] != wanted[wanted.size()-1]) begin
+        fail($sformatf("%s: pulses after edges %p, expected %p", what, edges, wanted));
+      end
+      if (wanted.size() == 1) meetings++;
+    end
+    $display("%0d trials with the write in the cycle of the timed apply", meetings);
+    checks++;
+    if (meetings == 0) fail("no trial met the timed apply");
+  endtask
+
+  // A step does not cancel an armed apply. It fires when the stepped time reaches it.
+  task automatic test_timed_step();
+    ptp_time_t target;
+    longint    start;
+
+    jump(60, 0);
+    target = time_from_now(20_000);
+    start  = cycle;
+    arm(target);
+    jump(60, 15_000);
+    expect_status(STATUS_ARMED, "after a step forward");
+    expect_timed_pulse(start, target, "step forward");
+
+    target = time_from_now(1_500);
+    start  = cycle;
+    arm(target);
+    jump(59, 999_998_000);
+    expect_status(STATUS_ARMED, "after a step back");
+    expect_timed_pulse(start, target, "step back");
+
+    target = time_from_now(3_000);
+    start  = cycle;
+    arm(target);
+    jump(61, 0);
+    expect_timed_pulse(start, target, "step past the time", 4);
+    expect_status(0, "after a step past the time");
+    report_edges();
+  endtask
+
   // SEQUENCE
   string test_name;
 
@@ -1106,6 +1548,12 @@ module kt_host_tb #(
       "cpu_abort": test_cpu_abort();
       "cpu_abort_meet": test_cpu_abort_meet();
       "irq_time": test_irq_time();
+      "timed_apply": test_timed_apply();
+      "timed_past": test_timed_past();
+      "timed_rearm": test_timed_rearm();
+      "timed_cancel": test_timed_cancel();
+      "timed_meet": test_timed_meet();
+      "timed_step": test_timed_step();
       default: fail({"unknown test ", test_name});
     endcase
 

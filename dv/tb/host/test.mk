@@ -1,12 +1,14 @@
 # Host testbench: AXI4-Lite against register bus responders, late answers and resets, the
-# start spacing of the CPU port, aborts on the CPU stream and the time unit's interrupts.
+# start spacing of the CPU port, aborts on the CPU stream, the time unit's interrupts and the
+# timed apply.
 
 HOST_TB_DIR := $(BUILD)/vhost
 HOST_TB_RTL = $(shell cat rtl/host/kt_host.f)
 HOST_TB_CHK = $(wildcard rtl/host/*_chk.sv)
 HOST_TB_SOURCES := dv/tb/host/kt_host_tb_pkg.sv dv/tb/host/kt_host_tb_responder.sv \
 	dv/tb/host/kt_host_tb.sv
-HOST_TB_TESTS := access late reset cpu_pace cpu_abort cpu_abort_meet irq_time
+HOST_TB_TESTS := access late reset cpu_pace cpu_abort cpu_abort_meet irq_time timed_apply \
+	timed_past timed_rearm timed_cancel timed_meet timed_step
 
 # Tests that fail on the current design, named in the host note's testbench section. They
 # still run, and their failure is reported without failing the target.
@@ -17,6 +19,7 @@ TEST_TARGETS += test-host
 .PHONY: test-host
 
 $(HOST_TB_DIR)/Vkt_host_tb: rtl/host/kt_host.f $(wildcard rtl/host/*.sv) rtl/common/kt_reg_if.sv \
+		rtl/common/kt_time_if.sv \
 		$(HOST_TB_SOURCES)
 	mkdir -p $(HOST_TB_DIR)
 	$(VERILATE) $(VERILATE_FLAGS) --binary --top-module kt_host_tb -Mdir $(HOST_TB_DIR) \
