@@ -312,6 +312,11 @@ The checkers are bound to the submodules and listed only for simulation.
      - Cells held never exceed the credits, no credit without a cell, entry queue never
        overflows, no valid in reset or before initialization, beats held until taken, full ``tkeep`` before the last beat,
        contiguous ``tkeep`` on the last, no frame ending on one of its two metadata beats
+   * - ``kt_host_regs_chk``
+     - A pulse after every write of ``CFG_APPLY`` bit 0 and every timed apply and no other,
+       timed applies fired or refused only while armed and never both, armed after an
+       arming write and not after a cancel, armed set only by an arming write and cleared
+       only by a pulse, a refusal or a cancel, and ``ERR_PAST`` set only by a refusal
    * - ``kt_host_cpu_in_chk``
      - No ready in reset or before initialization, start and end of frame in order, full
        words before the last, a good frame between 60 and 1,518 stored octets, a frame

@@ -13,6 +13,7 @@ rtl/fdb/kt_fdb_chk.sv
 rtl/host/kt_host_axil_chk.sv
 rtl/host/kt_host_cpu_in_chk.sv
 rtl/host/kt_host_cpu_out_chk.sv
+rtl/host/kt_host_regs_chk.sv
 rtl/port_ctl/kt_port_ctl_chk.sv
 rtl/rx_mm/kt_rx_mm_chk.sv
 rtl/rx_mm/kt_rx_mm_runt_filter_chk.sv
