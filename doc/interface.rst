@@ -231,10 +231,9 @@ Windows of ports at or above ``NUM_PORTS`` and windows 0xE0000 and 0xF0000 answe
 
 Registers marked *shadowed* are written to a shadow copy, read back from that copy, and
 take effect together at the apply pulse, which a write of ``CFG_APPLY`` in the host window
-or a timed apply gives. A counter is 48
-or 64 bits wide, as its unit's table says, and is read as two registers, low word first. A
-read of the low word latches the high word, so the pair is read atomically. No counter
-wraps in less than an hour at line rate.
+or a timed apply gives. A counter is 48 or 64 bits wide, as its unit's table says, and is
+read as two registers, low word first. A read of the low word latches the high word, so
+the pair is read atomically. No counter wraps in less than an hour at line rate.
 
 The host section holds the timed apply registers (``APPLY_TIME_*`` and ``APPLY_STATUS``).
 The scheduler section holds, in a block per port, the gate control list, guard band and
