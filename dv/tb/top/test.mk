@@ -128,3 +128,15 @@ test-ptp_model: $(PTP_MODEL_SOURCES) dv/model/common/kt_ptp.h
 	$(BUILD)/ptp_model/kt_ptp_test
 
 TEST_TARGETS += test-ptp_model
+
+# The gate list model and pins checker against hand-worked timelines, without any RTL
+GCL_MODEL_SOURCES := dv/model/sched/kt_gcl_model_test.cpp dv/model/sched/kt_gcl_model.cpp \
+	dv/model/common/kt_ptp.cpp
+.PHONY: test-gcl_model
+test-gcl_model: $(GCL_MODEL_SOURCES) dv/model/sched/kt_gcl_model.h dv/model/common/kt_ptp.h
+	mkdir -p $(BUILD)/gcl_model
+	$(CXX) -std=c++17 -O2 -Wall -Wextra -Idv/model/common -Idv/model/sched $(GCL_MODEL_SOURCES) \
+		-o $(BUILD)/gcl_model/kt_gcl_model_test
+	$(BUILD)/gcl_model/kt_gcl_model_test
+
+TEST_TARGETS += test-gcl_model
