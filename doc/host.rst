@@ -143,6 +143,11 @@ never paired with a stale high word. Carries are rare, at most one per 2^32 coun
 ``CFG_APPLY`` raises ``apply`` for one cycle on every window, one cycle after the write is
 taken and before the write ack. Units copy their shadow registers at that pulse.
 
+Interrupt status is set by the events of the units and the CPU port, and by the rising edge
+of ``bm_init_done``. The time window's four events set bits 23:20. The set wins over a clearing write in the same cycle, so no event is
+lost. ``irq`` is a register, so it follows the status and enables by one cycle and never
+glitches.
+
 Timed apply
 ~~~~~~~~~~~
 
@@ -167,17 +172,12 @@ cycles at 360 MHz.
 A check that sees ``now = T(m-2)`` loads ``apply`` at edge ``m+2`` and predicts
 ``T(m+2) = T(m-2) + 4 x increment``. So the pulse follows the first edge ``n`` with
 ``T(n) >= APPLY_TIME``, exactly, while the increment is steady and no step falls within
-the four edges before ``n``. The first check after an arming is made two cycles after it.
-If that check finds the time reached, the arming is refused and ``ERR_PAST`` is set. This
-is the check of edge ``W+3``, where ``W`` is the handshake edge of the arming write. Later
-checks fire the pulse, and the timed pulse and a write of ``CFG_APPLY`` bit 0 load the
-same ``apply`` flop, so when they meet the units see one pulse. An arming or a cancel in
-the cycle of a check replaces that check.
-
-Interrupt status is set by the events of the units and the CPU port, and by the rising edge
-of ``bm_init_done``. The time window's four events set bits 23:20. The set wins over a clearing write in the same cycle, so no event is
-lost. ``irq`` is a register, so it follows the status and enables by one cycle and never
-glitches.
+the four edges before ``n``. The first check after an arming decides the pulse of edge
+``W+3``, where ``W`` is the handshake edge of the arming write. If it finds the time
+reached, the arming is refused and ``ERR_PAST`` is set. Later checks fire the pulse. The
+timed pulse and a write of ``CFG_APPLY`` bit 0 load the same ``apply`` flop, so when they
+meet the units see one pulse. An arming or a cancel in the cycle of a check replaces that
+check.
 
 CPU port to the CPU
 -------------------
