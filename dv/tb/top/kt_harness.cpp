@@ -784,6 +784,31 @@ void Harness::frame_out(unsigned port, const RxFrame& frame) {
           std::to_string(expected.tclass) + " as a preemptable frame");
   }
   last_express_[port][expected.tclass] = frame.express;
+  if (record_egress_) {
+    // Pin positions of the mPackets that began and ended the frame, the link delay taken off
+    uint64_t delay = side.out_link ? LINK_DELAY_WORDS : 0;
+    EgressRecord record;
+    record.id = expected.id;
+    record.port = port;
+    record.src_port = expected.src_port;
+    record.tclass = expected.tclass;
+    record.express = frame.express;
+    record.octets = static_cast<unsigned>(frame.octets.size());
+    record.fragments = frame.fragments;
+    const auto& mpackets = side.pins.mpackets();
+    for (auto it = mpackets.rbegin(); it != mpackets.rend(); ++it) {
+      if (it->end_word + delay == frame.end_word && record.end_fs == 0) {
+        record.end_fs = side.out_word_fs.at(it->end_position / 8) +
+                        (it->end_position % 8) * OCTET_PS * FS_PER_PS;
+      }
+      if (it->start_word + delay == frame.start_word) {
+        record.start_fs = side.out_word_fs.at(it->start_position / 8) +
+                          (it->start_position % 8) * OCTET_PS * FS_PER_PS;
+        break;
+      }
+    }
+    egress_log_.push_back(record);
+  }
   unsigned emac = (model_.port(port).express_classes >> expected.tclass) & 1u;
   ++side.tally.tx_frames[emac];
   side.tally.tx_octets[emac] += frame.octets.size();

@@ -144,6 +144,19 @@ struct LatencyRecord {
   uint64_t out_ps = 0;
 };
 
+// A frame matched at an egress port, placed on the transmit pins
+struct EgressRecord {
+  uint64_t id = 0;
+  unsigned port = 0;
+  unsigned src_port = 0;
+  uint8_t tclass = 0;
+  bool express = true;    // SMD-E at the pins
+  unsigned octets = 0;    // stored, FCS excluded
+  unsigned fragments = 1;
+  uint64_t start_fs = 0;  // /S/ of its first mPacket
+  uint64_t end_fs = 0;    // /T/ of its last mPacket
+};
+
 // The testbench: DUT, clocks, partners, AXI, the switch model and the scoreboard.
 class Harness {
  public:
@@ -253,6 +266,9 @@ class Harness {
   bool last_express(unsigned port, unsigned tclass) const { return last_express_[port][tclass]; }
   const std::vector<LatencyRecord>& latencies() const { return latencies_; }
   void clear_latencies() { latencies_.clear(); }
+  // Every matched egress frame in order, kept while recording is on
+  void record_egress(bool enabled) { record_egress_ = enabled; }
+  std::vector<EgressRecord>& egress_log() { return egress_log_; }
   void add_links(unsigned port);  // fault and repeater links on both directions
 
  private:
@@ -319,6 +335,8 @@ class Harness {
   std::map<uint64_t, uint64_t> express_in_ps_;  // frame number -> /S/ at the receive pins
   std::map<uint64_t, unsigned> express_in_port_;
   std::vector<LatencyRecord> latencies_;
+  bool record_egress_ = false;
+  std::vector<EgressRecord> egress_log_;
   std::vector<CpuControl> injected_;
   std::vector<uint64_t> matched_from_ = std::vector<uint64_t>(MAX_PORTS + 1, 0);
   std::vector<uint64_t> matched_to_ = std::vector<uint64_t>(MAX_PORTS + 1, 0);

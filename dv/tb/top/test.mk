@@ -140,3 +140,33 @@ test-gcl_model: $(GCL_MODEL_SOURCES) dv/model/sched/kt_gcl_model.h dv/model/comm
 	$(BUILD)/gcl_model/kt_gcl_model_test
 
 TEST_TARGETS += test-gcl_model
+
+# GATE LIST DEPTHS
+# Outside CI: gcl_depth runs a list of every entry at 16, 64 and 256 entries, the last on
+# the 2-port build of the default depth.
+TOP_GCL_DEPTHS := 16 64
+
+define top_gcl_build
+$(TOP_BUILD)/p2_gcl$(1)/kt_tb: $(TOP_RTL) $(TOP_TB_SOURCES) $(TOP_MODEL_SOURCES) $(TOP_HEADERS) \
+		rtl/kt_switch.f rtl/kt_switch_chk.f
+	@mkdir -p $(TOP_BUILD)/p2_gcl$(1)
+	$(VERILATE) $(VERILATE_FLAGS) --cc --exe --build --top-module kt_switch \
+		-GNUM_PORTS=2 -GNUM_CELLS=4096 -GGCL_DEPTH=$(1) -Mdir $(TOP_BUILD)/p2_gcl$(1)/obj \
+		-o ../kt_tb -f rtl/kt_switch.f -f rtl/kt_switch_chk.f \
+		$(addprefix $(CURDIR)/,$(TOP_TB_SOURCES) $(TOP_MODEL_SOURCES)) \
+		-CFLAGS "-std=c++17 $(TOP_INCLUDES) -DKT_NUM_PORTS=2 -DKT_NUM_CELLS=4096 \
+		-DKT_GCL_DEPTH=$(1) -O1" \
+		-LDFLAGS -lz > $(TOP_BUILD)/p2_gcl$(1)/build.log 2>&1 || \
+		{ grep -m 30 -E 'Error|error' $(TOP_BUILD)/p2_gcl$(1)/build.log; exit 1; }
+endef
+
+$(foreach depth,$(TOP_GCL_DEPTHS),$(eval $(call top_gcl_build,$(depth))))
+$(foreach depth,$(TOP_GCL_DEPTHS),$(eval $(call top_run,p2_gcl$(depth),gcl_depth,,gcl_depth)))
+$(eval $(call top_run,p2_c4096,gcl_depth,,gcl_depth))
+
+TOP_GCL_RUNS := $(foreach depth,$(TOP_GCL_DEPTHS),$(TOP_BUILD)/p2_gcl$(depth)/run/gcl_depth.ok) \
+	$(TOP_BUILD)/p2_c4096/run/gcl_depth.ok
+
+.PHONY: test-top-gcl-sweep test-top-gcl16
+$(eval $(call top_check,test-top-gcl-sweep,$(TOP_GCL_RUNS)))
+$(eval $(call top_check,test-top-gcl16,$(TOP_BUILD)/p2_gcl16/run/gcl_depth.ok))
