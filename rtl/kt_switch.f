@@ -70,6 +70,10 @@ rtl/bm/kt_bm_egress.sv
 rtl/bm/kt_bm.sv
 rtl/sched/kt_egress_sched_frames.sv
 rtl/sched/kt_egress_sched_regs.sv
+rtl/sched/kt_egress_sched_clock.sv
+rtl/sched/kt_egress_sched_lookahead.sv
+rtl/sched/kt_egress_sched_walker.sv
+rtl/sched/kt_egress_sched_gcl.sv
 rtl/sched/kt_egress_sched.sv
 rtl/host/kt_host_counter.sv
 rtl/host/kt_host_axil.sv

@@ -18,6 +18,7 @@ rtl/port_ctl/kt_port_ctl_chk.sv
 rtl/rx_mm/kt_rx_mm_chk.sv
 rtl/rx_mm/kt_rx_mm_runt_filter_chk.sv
 rtl/sched/kt_egress_sched_chk.sv
+rtl/sched/kt_egress_sched_gcl_chk.sv
 rtl/time/kt_time_chk.sv
 rtl/time/kt_time_local_chk.sv
 rtl/tx_mm/kt_tx_mm_chk.sv

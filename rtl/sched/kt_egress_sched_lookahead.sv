@@ -1,0 +1,363 @@
+// Lookahead reader of a port's gate control list, with its buffer of timed entries.
+module kt_egress_sched_lookahead
+  import kt_pkg::*;
+#(
+    parameter  int unsigned GCL_DEPTH = 256,
+    localparam int unsigned INDEX_W   = $clog2(GCL_DEPTH),
+    localparam int unsigned LENGTH_W  = INDEX_W + 1,
+    localparam int unsigned ADDR_W    = INDEX_W + 1,
+    localparam int unsigned SLOTS     = LOOKAHEAD_ENTRIES
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input sched_time_t read_limit,  // no entry at or after this time is read
+    input logic        stop,
+
+    // ARMING
+    input logic                      arm,
+    input logic                      arm_bank,
+    input sched_time_t               arm_base,
+    input logic [GCL_INTERVAL_W-1:0] arm_cycle,
+    input logic [      LENGTH_W-1:0] arm_length,
+
+    // LIST RAM READ PORT
+    output logic                     ram_read,
+    output logic       [ADDR_W-1:0]  ram_addr,
+    input  gcl_entry_t               ram_data,
+    input  logic                     host_read,   // held until granted
+    input  logic       [ADDR_W-1:0]  host_addr,
+    output logic                     host_grant,  // ram_data holds the entry one cycle later
+
+    // HEAD OF THE BUFFER
+    output logic        [            1:0] head_valid,
+    output sched_time_t                   head_start [2],
+    output logic        [NUM_CLASSES-1:0] head_gates [2],
+    output logic        [            1:0] head_op    [2],
+    output logic        [            1:0] head_first,         // first entry of a new list
+    output logic        [            1:0] head_bank,
+    output logic        [    INDEX_W-1:0] head_index [2],
+    input  logic        [            1:0] pop,
+
+    // DERIVED TIMES
+    input  logic                           in_window,
+    input  sched_time_t                    window_begin,
+    input  logic        [GUARD_BAND_W-1:0] guard_band,
+    output logic                           list_on,          // a list runs or is armed
+    output sched_time_t                    close_time     [NUM_CLASSES],
+    output sched_time_t                    window_start,
+    output sched_time_t                    hold_time,
+    output logic                           next_hold_valid,
+    output sched_time_t                    next_hold_time    // HOLD time of the next window
+);
+
+  localparam int unsigned COUNT_W = $clog2(SLOTS + 1);
+
+  // ARMED LIST
+  logic                      armed_q;
+  logic                      armed_bank_q;
+  sched_time_t               armed_base_q;
+  logic [GCL_INTERVAL_W-1:0] armed_cycle_q;
+  logic [      LENGTH_W-1:0] armed_length_q;
+
+  // READER POSITION
+  logic                      active_q;
+  logic                      bank_q;
+  logic [      LENGTH_W-1:0] length_q;
+  logic [GCL_INTERVAL_W-1:0] cycle_q;
+  logic [       INDEX_W-1:0] index_q;
+  sched_time_t               start_q;  // start of the entry at index_q
+  sched_time_t               cycle_end_q;
+  logic [GCL_INTERVAL_W-1:0] remain_q;  // cycle_end_q - start_q
+  logic                      first_q;  // the next entry pushed opens a new list
+  logic                      end_due_q;  // cycle_end_q still owes this cycle's add
+  logic                      data_q;  // the entry at index_q arrives from the RAM
+
+  logic [       COUNT_W-1:0] count_q;
+
+  // BUFFER SLOTS, HEAD FIRST
+  logic        [      SLOTS-1:0] slot_valid;
+  sched_time_t                   slot_start [SLOTS];
+  logic        [NUM_CLASSES-1:0] slot_gates [SLOTS];
+  logic        [            1:0] slot_op    [SLOTS];
+  logic        [      SLOTS-1:0] slot_first;
+  logic        [      SLOTS-1:0] slot_bank;
+  logic        [    INDEX_W-1:0] slot_index [SLOTS];
+
+  // ISSUE
+  // A base time ahead of the position, or an idle reader, switches the reader over in a
+  // cycle of its own. Reads stop short of read_limit, so that every buffered entry starts
+  // before any base time that arming can still accept.
+  logic                      past_base;
+  logic                      switch_over;
+  logic                      reader_read;
+
+  assign past_base = !active_q || (start_q >= armed_base_q);
+  assign switch_over = armed_q && past_base && !data_q;
+  assign reader_read = active_q && !switch_over && !data_q && (count_q < COUNT_W'(SLOTS)) &&
+      (start_q < read_limit);
+
+  assign ram_read = reader_read || host_read;
+  assign ram_addr = reader_read ? {bank_q, index_q} : host_addr;
+  assign host_grant = host_read && !reader_read;
+
+  // ENTRY FROM THE RAM
+  logic [GCL_INTERVAL_W-1:0] interval;
+  logic                      last_entry;
+  logic                      cut;
+  logic                      wrap;
+  logic                      push;
+
+  assign interval = ram_data.interval;
+  assign last_entry = LENGTH_W'(index_q) + LENGTH_W'(1) >= length_q;
+  assign cut = interval >= remain_q;
+  assign wrap = last_entry || cut;
+  assign push = data_q && (interval != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      armed_q <= 1'b0;
+    end else if (stop || arm || switch_over) begin
+      armed_q <= !stop && arm;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (arm) begin
+      armed_bank_q   <= arm_bank;
+      armed_base_q   <= arm_base;
+      armed_cycle_q  <= arm_cycle;
+      armed_length_q <= arm_length;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active_q  <= 1'b0;
+      first_q   <= 1'b0;
+      end_due_q <= 1'b0;
+      data_q    <= 1'b0;
+    end else if (stop) begin
+      active_q  <= 1'b0;
+      first_q   <= 1'b0;
+      end_due_q <= 1'b0;
+      data_q    <= 1'b0;
+    end else begin
+      if (switch_over) begin
+        active_q <= 1'b1;
+      end
+      if (switch_over || push) begin
+        first_q <= switch_over;
+      end
+      if (switch_over || end_due_q || data_q) begin
+        end_due_q <= data_q && wrap;
+      end
+      if (reader_read || data_q) begin
+        data_q <= reader_read;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (switch_over) begin
+      bank_q      <= armed_bank_q;
+      length_q    <= armed_length_q;
+      cycle_q     <= armed_cycle_q;
+      index_q     <= '0;
+      start_q     <= armed_base_q;
+      cycle_end_q <= armed_base_q + SCHED_TIME_W'(armed_cycle_q);
+      remain_q    <= armed_cycle_q;
+    end else begin
+      if (end_due_q) begin
+        cycle_end_q <= cycle_end_q + SCHED_TIME_W'(cycle_q);
+      end
+      if (data_q) begin
+        index_q  <= wrap ? '0 : index_q + INDEX_W'(1);
+        start_q  <= wrap ? cycle_end_q : start_q + SCHED_TIME_W'(interval);
+        remain_q <= wrap ? cycle_q : remain_q - interval;
+      end
+    end
+  end
+
+  // BUFFER
+  // A shift register with the head in slot 0. The walker pops up to two entries, and the
+  // entry read lands behind those that stay.
+  logic [COUNT_W-1:0] kept;
+  logic [COUNT_W-1:0] count_next;
+
+  assign kept = count_q - COUNT_W'(pop);
+  assign count_next = kept + COUNT_W'(push);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count_q <= '0;
+    end else if (stop) begin
+      count_q <= '0;
+    end else if (push || (pop != 2'd0)) begin
+      count_q <= count_next;
+    end
+  end
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_slot
+    localparam int unsigned NEXT = slot + 1 < SLOTS ? slot + 1 : slot;
+    localparam int unsigned AFTER = slot + 2 < SLOTS ? slot + 2 : slot;
+    logic load_new;
+
+    assign load_new = push && (kept == COUNT_W'(slot));
+    assign slot_valid[slot] = count_q > COUNT_W'(slot);
+
+    always_ff @(posedge clk) begin
+      if (load_new) begin
+        slot_start[slot] <= start_q;
+        slot_gates[slot] <= ram_data.gates;
+        slot_op[slot]    <= 2'(ram_data.op);
+        slot_first[slot] <= first_q;
+        slot_bank[slot]  <= bank_q;
+        slot_index[slot] <= index_q;
+      end else if (pop == 2'd1) begin
+        slot_start[slot] <= slot_start[NEXT];
+        slot_gates[slot] <= slot_gates[NEXT];
+        slot_op[slot]    <= slot_op[NEXT];
+        slot_first[slot] <= slot_first[NEXT];
+        slot_bank[slot]  <= slot_bank[NEXT];
+        slot_index[slot] <= slot_index[NEXT];
+      end else if (pop == 2'd2) begin
+        slot_start[slot] <= slot_start[AFTER];
+        slot_gates[slot] <= slot_gates[AFTER];
+        slot_op[slot]    <= slot_op[AFTER];
+        slot_first[slot] <= slot_first[AFTER];
+        slot_bank[slot]  <= slot_bank[AFTER];
+        slot_index[slot] <= slot_index[AFTER];
+      end
+    end
+  end
+
+  // END OF BUFFER
+  // Start of the next entry to be pushed: the reader position, or the base time where the
+  // reader is about to switch over. One cycle older than the buffer, so it errs early.
+  sched_time_t buffer_end_q;
+  logic        list_on_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      buffer_end_q <= SCHED_TIME_NEVER;
+      list_on_q    <= 1'b0;
+    end else if (stop) begin
+      buffer_end_q <= SCHED_TIME_NEVER;
+      list_on_q    <= 1'b0;
+    end else begin
+      buffer_end_q <= (armed_q && past_base) ? armed_base_q : start_q;
+      list_on_q    <= armed_q || active_q;
+    end
+  end
+
+  // CLOSE TIMES AND WINDOW
+  sched_time_t close_found [NUM_CLASSES];
+  sched_time_t window_found;
+  logic        window_seen;
+  logic        window_state;
+
+  always_comb begin
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      close_found[class_index] = buffer_end_q;
+      for (int slot = SLOTS - 1; slot >= 0; slot--) begin
+        if (slot_valid[slot] && !slot_gates[slot][class_index]) begin
+          close_found[class_index] = slot_start[slot];
+        end
+      end
+    end
+  end
+
+  // A window opens at a SET_AND_HOLD entry met outside a window. The first entry of a
+  // new list ends any window of the old one before it takes effect.
+  always_comb begin
+    window_state = in_window;
+    window_seen  = 1'b0;
+    window_found = buffer_end_q;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (slot_valid[slot]) begin
+        if (slot_first[slot]) begin
+          window_state = 1'b0;
+        end
+        if (slot_op[slot] == 2'(GCL_SET_AND_HOLD)) begin
+          if (!window_state && !window_seen) begin
+            window_seen  = 1'b1;
+            window_found = slot_start[slot];
+          end
+          window_state = 1'b1;
+        end else if (slot_op[slot] == 2'(GCL_SET_AND_RELEASE)) begin
+          window_state = 1'b0;
+        end
+      end
+    end
+  end
+
+  sched_time_t close_time_q   [NUM_CLASSES];
+  sched_time_t window_start_q;
+  sched_time_t next_window_q;
+  logic        next_window_valid_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+        close_time_q[class_index] <= SCHED_TIME_NEVER;
+      end
+      window_start_q      <= SCHED_TIME_NEVER;
+      next_window_q       <= SCHED_TIME_NEVER;
+      next_window_valid_q <= 1'b0;
+    end else begin
+      for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+        close_time_q[class_index] <= list_on_q ? close_found[class_index] : SCHED_TIME_NEVER;
+      end
+      window_start_q <= !list_on_q ? SCHED_TIME_NEVER : in_window ? window_begin : window_found;
+      next_window_q <= window_found;
+      next_window_valid_q <= list_on_q && window_seen;
+    end
+  end
+
+  // HOLD TIMES
+  // A window start below the guard band gives zero, and no window gives never. The next
+  // window is found one cycle behind the walker, so it is dropped while it is the window
+  // that the walker has just entered.
+  function automatic sched_time_t less_guard(sched_time_t value, logic [GUARD_BAND_W-1:0] band);
+    logic [SCHED_TIME_W:0] difference;
+    difference = {1'b0, value} - (SCHED_TIME_W + 1)'(band);
+    if (value == SCHED_TIME_NEVER) return SCHED_TIME_NEVER;
+    if (difference[SCHED_TIME_W]) return '0;
+    return difference[SCHED_TIME_W-1:0];
+  endfunction
+
+  sched_time_t hold_time_q;
+  sched_time_t next_hold_time_q;
+  logic        next_hold_valid_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_time_q       <= SCHED_TIME_NEVER;
+      next_hold_time_q  <= SCHED_TIME_NEVER;
+      next_hold_valid_q <= 1'b0;
+    end else begin
+      hold_time_q       <= less_guard(window_start_q, guard_band);
+      next_hold_time_q  <= less_guard(next_window_q, guard_band);
+      next_hold_valid_q <= next_window_valid_q && !stop &&
+          !(in_window && next_window_q == window_begin);
+    end
+  end
+
+  for (genvar head = 0; head < 2; head++) begin : gen_head
+    assign head_start[head] = slot_start[head];
+    assign head_gates[head] = slot_gates[head];
+    assign head_op[head]    = slot_op[head];
+    assign head_index[head] = slot_index[head];
+  end
+
+  assign head_valid      = slot_valid[1:0];
+  assign head_first      = slot_first[1:0];
+  assign head_bank       = slot_bank[1:0];
+  assign list_on         = list_on_q;
+  assign close_time      = close_time_q;
+  assign window_start    = window_start_q;
+  assign hold_time       = hold_time_q;
+  assign next_hold_valid = next_hold_valid_q;
+  assign next_hold_time  = next_hold_time_q;
+
+endmodule
