@@ -89,16 +89,35 @@ to the cell that holds its next octet. We call an express frame that meets this 
 *ready*. The rule keeps the FIFO from running dry inside an mPacket, because the core
 reads a cell in eight cycles and sends it in about 18.
 
-``done`` pulses once for every frame whose ``first`` cell was accepted, two or more cycles
+``done`` pulses once for every frame that had its ``start`` (below), two or more cycles
 after the read of its last octet for the wire is issued or after the frame is discarded.
 Done pulses are paid out one per cycle, so several discarded frames give several pulses in
 a row.
 
 An ``abort`` beat discards every cell held for the stream and returns their credits. If
 the stream's frame was still being read, its mPacket ends with the error tail (below), and
-a pMAC frame that was cut and waits to resume is forgotten. Every frame discarded this way
-gives its ``done`` pulse and one ``tx_ev.aborted`` pulse. The next cell must be a
-``first`` cell. A frame that has been read completely is not affected by a later abort.
+a pMAC frame that was cut and waits to resume is forgotten. A started frame discarded this
+way gives its ``done`` pulse and one ``tx_ev.aborted`` pulse. A frame that has not started
+gives neither, because the buffer manager gives it back to its queue. The next cell must be
+a ``first`` cell. A frame that has been read completely is not affected by a later abort.
+
+Frame start and refusal
+-----------------------
+
+A new frame is checked in the cycle its header would be issued, which is after the
+mPacket ahead of it, its check, /T/ and gap, and after the pick described below. If the
+``start_ok`` bit of its stream (bit 0 eMAC, bit 1 pMAC) is set, the header goes and
+``start`` pulses on the stream in that cycle. If it is clear, no header goes and ``refuse``
+pulses instead. A continuation of a cut frame is not a new start and is never refused.
+
+From the edge of a refusal the stream's buffer drops every cell it holds and every later
+cell beat, with one ``credit`` for each, until an abort beat closes the refusal. That
+abort beat is not a frame discard, so it gives no ``done`` and no ``tx_ev.aborted``. An
+abort beat in the same cycle as ``refuse`` was sent before the buffer manager saw the
+refusal, so it is handled as an ordinary abort and the refusal stays open.
+
+Frames taken while ``tx_ready`` is low are read and dropped without the check. They get
+``start`` and later ``done``, as every frame dropped at a transmit reset did before.
 
 Order of mPackets
 -----------------
@@ -182,7 +201,8 @@ Cut
 
 A pMAC frame in the SMD-S format is cut when a cut is requested and the cut boundary is
 legal. A cut is requested while an express frame is ready and could start (``tx_enable``
-high, ``send_remote_fault`` low, ``tx_ready`` high), or while ``hold`` is high.
+high, ``send_remote_fault`` low, ``tx_ready`` high, ``start_ok`` bit 0 set), or while
+``hold`` is high.
 
 Octets are numbered from 0 at the first octet of the frame. Let *m* be the first octet of
 the current mPacket (0 for SMD-S, the cut point for a continuation), *L* the frame length

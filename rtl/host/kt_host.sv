@@ -287,7 +287,8 @@ module kt_host
       .frame_aborted    (to_cpu_abort)
   );
 
-  assign cpu_stream.start  = 1'b0;
+  // The CPU sink never refuses, so a frame starts when its first cell arrives.
+  assign cpu_stream.start  = cpu_stream.valid && !cpu_stream.abort && cpu_stream.first;
   assign cpu_stream.refuse = 1'b0;
 
   kt_host_cpu_in u_cpu_in (

@@ -16,6 +16,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kt_cell_if.sv" -match "*meta*"
 // permits and the transmit reports are driven, and not yet read.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kt_cell_if.sv" -match "*start*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kt_cell_if.sv" -match "*refuse*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kt_mm_if.sv" -match "*start_ok*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kt_mm_if.sv" -match "*wait_octets*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kt_mm_if.sv" -match "*sent_*"

@@ -49,6 +49,10 @@ module kt_tx_mm
   logic                      pmac_release;
   logic                      emac_finish;
   logic                      pmac_finish;
+  logic                      emac_start;
+  logic                      pmac_start;
+  logic                      emac_refuse;
+  logic                      pmac_refuse;
   logic [        LANE_W-1:0] read_lane;
 
   kt_tx_mm_cells #(
@@ -62,6 +66,8 @@ module kt_tx_mm
       .read_data     (emac_data),
       .release_cell  (emac_release),
       .finish        (emac_finish),
+      .start         (emac_start),
+      .refuse        (emac_refuse),
       .held          (emac_held),
       .head_first    (emac_head_first),
       .head_last     (emac_head_last),
@@ -83,6 +89,8 @@ module kt_tx_mm
       .read_data     (pmac_data),
       .release_cell  (pmac_release),
       .finish        (pmac_finish),
+      .start         (pmac_start),
+      .refuse        (pmac_refuse),
       .held          (pmac_held),
       .head_first    (pmac_head_first),
       .head_last     (pmac_head_last),
@@ -111,6 +119,7 @@ module kt_tx_mm
       .response_req     (mm.response_req),
       .send_remote_fault(mm.send_remote_fault),
       .hold             (mm.hold),
+      .start_ok         (mm.start_ok),
       .tx_ready         (tx_ready),
       .advance          (advance),
       .emac_held        (emac_held),
@@ -130,6 +139,10 @@ module kt_tx_mm
       .pmac_release     (pmac_release),
       .pmac_finish      (pmac_finish),
       .read_lane        (read_lane),
+      .emac_start       (emac_start),
+      .emac_refuse      (emac_refuse),
+      .pmac_start       (pmac_start),
+      .pmac_refuse      (pmac_refuse),
       .beat_valid       (beat_valid),
       .beat             (beat),
       .drop_finish      (drop_finish),

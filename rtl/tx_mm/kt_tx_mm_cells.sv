@@ -13,6 +13,8 @@ module kt_tx_mm_cells
     output logic          [        WORD_W-1:0] read_data,      // one cycle after read
     input  logic                               release_cell,   // head cell finished with
     input  logic                               finish,         // the frame in progress ended
+    input  logic                               start,          // the head frame started
+    input  logic                               refuse,         // the head frame was refused
     output logic          [        HELD_W-1:0] held,
     output logic                               head_first,
     output logic                               head_last,
@@ -24,14 +26,16 @@ module kt_tx_mm_cells
 );
 
   localparam int unsigned SLOTS = TX_CELL_CREDITS;
-  localparam int unsigned OPEN_W = 3;  // held frames plus the one being sent
 
   logic                              write;
   logic                              abort;
+  logic                              discard;
+  logic                              refusing_q;
+  logic                              started_q;
+  logic                              started;
   logic [    SLOT_W-1:0]             write_slot_q;
   logic [    SLOT_W-1:0]             read_slot_q;
   logic [    HELD_W-1:0]             held_q;
-  logic [    OPEN_W-1:0]             open_q;
   logic [    OWED_W-1:0]             credit_owed_q;
   logic [    OWED_W-1:0]             done_owed_q;
   logic                              credit_q;
@@ -44,8 +48,22 @@ module kt_tx_mm_cells
   logic [    OWED_W-1:0]             credit_add;
   logic [    OWED_W-1:0]             done_add;
 
-  assign write = cells.valid && !cells.abort;
-  assign abort = cells.valid && cells.abort;
+  // A refused frame is dropped up to the abort beat that closes it, and that beat is not an
+  // abort of a frame. An abort in the cycle of the refusal itself does not close it, because
+  // the buffer manager sent it before it saw the refusal.
+  assign write   = cells.valid && !cells.abort && !refusing_q && !refuse;
+  assign abort   = cells.valid && cells.abort && !refusing_q;
+  assign discard = cells.valid && !cells.abort && (refusing_q || refuse);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refusing_q <= 1'b0;
+    end else if (refuse) begin
+      refusing_q <= 1'b1;
+    end else if (refusing_q && cells.valid && cells.abort) begin
+      refusing_q <= 1'b0;
+    end
+  end
 
   // CELL STORAGE
   // One narrow RAM per word lane, so a cell is written in one cycle and a word read alone.
@@ -127,7 +145,7 @@ module kt_tx_mm_cells
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_slot_q <= '0;
-    end else if (abort) begin
+    end else if (abort || refuse) begin
       read_slot_q <= write_slot_q;
     end else if (release_cell) begin
       read_slot_q <= read_slot_q + 1'b1;
@@ -137,7 +155,7 @@ module kt_tx_mm_cells
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       held_q <= '0;
-    end else if (abort) begin
+    end else if (abort || refuse) begin
       held_q <= '0;
     end else if (write != release_cell) begin
       held_q <= write ? held_q + 1'b1 : held_q - 1'b1;
@@ -146,14 +164,19 @@ module kt_tx_mm_cells
 
   assign held = held_q;
 
-  // FRAMES HELD
+  // STARTED FRAME
+  // At most one frame of a stream has started and not finished, the one being sent or a
+  // cut frame waiting to resume. An abort drops it with its done, and any frame behind it
+  // goes back to its queue without one.
+  assign started = started_q || start;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      open_q <= '0;
-    end else if (abort) begin
-      open_q <= '0;
-    end else if ((write && cells.first) != finish) begin
-      open_q <= finish ? open_q - 1'b1 : open_q + 1'b1;
+      started_q <= 1'b0;
+    end else if (finish || abort) begin
+      started_q <= 1'b0;
+    end else if (start) begin
+      started_q <= 1'b1;
     end
   end
 
@@ -163,15 +186,16 @@ module kt_tx_mm_cells
       aborted_frames <= '0;
     end else if (abort || abort_seen) begin
       abort_seen     <= abort;
-      aborted_frames <= abort ? HELD_W'(open_q - OPEN_W'(finish)) : '0;
+      aborted_frames <= HELD_W'(abort && started && !finish);
     end
   end
 
   // CREDIT AND DONE RETURN
   // An abort can free several cells and frames at once, so the returns are counted and
   // paid out one pulse per cycle.
-  assign credit_add = abort ? OWED_W'(held_q) : OWED_W'(release_cell);
-  assign done_add   = abort ? OWED_W'(open_q) : OWED_W'(finish);
+  assign credit_add = ((abort || refuse) ? OWED_W'(held_q) : OWED_W'(release_cell)) +
+      OWED_W'(discard);
+  assign done_add = abort ? OWED_W'(started) : OWED_W'(finish);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -195,7 +219,7 @@ module kt_tx_mm_cells
 
   assign cells.credit = credit_q;
   assign cells.done   = done_q;
-  assign cells.start  = 1'b0;
-  assign cells.refuse = 1'b0;
+  assign cells.start  = start;
+  assign cells.refuse = refuse;
 
 endmodule

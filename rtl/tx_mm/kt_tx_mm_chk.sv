@@ -29,6 +29,15 @@ module kt_tx_mm_chk
     input logic                         picks_new_pmac,
     input logic                         hold_seen,
     input logic                         underrun,
+    // frame starts
+    input logic    [               1:0] start_ok,
+    input logic                         job_drop,
+    input logic                         emac_start,
+    input logic                         emac_refuse,
+    input logic                         emac_done,
+    input logic                         pmac_start,
+    input logic                         pmac_refuse,
+    input logic                         pmac_done,
     // two-step stamps
     input logic                         xgmii_tx_clk,
     input logic                         xgmii_tx_rst_n,
@@ -109,6 +118,46 @@ module kt_tx_mm_chk
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
                    pmac_valid && !pmac_abort |-> pmac_first == pmac_expect_first_q);
 
+  // FRAME STARTS
+  // Each stream has at most one frame started and not yet done, and its done can lag the
+  // start by the payout queue, so a count of two is allowed.
+  logic [1:0] emac_started_q;
+  logic [1:0] pmac_started_q;
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      emac_started_q <= '0;
+      pmac_started_q <= '0;
+    end else begin
+      emac_started_q <= emac_started_q + 2'(emac_start) - 2'(emac_done);
+      pmac_started_q <= pmac_started_q + 2'(pmac_start) - 2'(pmac_done);
+    end
+  end
+
+  a_emac_done_started :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   emac_done |-> emac_started_q != 0 || emac_start);
+
+  a_pmac_done_started :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   pmac_done |-> pmac_started_q != 0 || pmac_start);
+
+  a_emac_start_permit :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   emac_start |-> start_ok[0] || job_drop || !tx_ready);
+
+  a_pmac_start_permit :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   pmac_start |-> start_ok[1] || job_drop || !tx_ready);
+
+  a_emac_refuse :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   emac_refuse |-> !start_ok[0] && !emac_start && tx_ready);
+
+  a_pmac_refuse :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   pmac_refuse |-> !start_ok[1] && !pmac_start && tx_ready);
+
   // TRANSMIT FIFO
   a_write_with_room :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
@@ -138,6 +187,8 @@ module kt_tx_mm_chk
   cover property (@(posedge core_clk) beat_taken && beat.kind == BEAT_HEADER && beat.continuation);
   cover property (@(posedge core_clk) beat_taken && beat.kind == BEAT_TAIL && beat.tail == TAIL_ERROR);
   cover property (@(posedge core_clk) fifo_full);
+  cover property (@(posedge core_clk) emac_refuse);
+  cover property (@(posedge core_clk) pmac_refuse);
 
 endmodule
 
@@ -165,6 +216,14 @@ bind kt_tx_mm kt_tx_mm_chk tx_mm_chk (
     .picks_new_pmac   (u_ctl.state_q == ST_IDLE && u_ctl.pick == JOB_PMAC),
     .hold_seen        (u_ctl.hold_q),
     .underrun         (mm.tx_ev.underrun),
+    .start_ok         (mm.start_ok),
+    .job_drop         (u_ctl.job_drop_q),
+    .emac_start       (emac_start),
+    .emac_refuse      (emac_refuse),
+    .emac_done        (emac_in.done),
+    .pmac_start       (pmac_start),
+    .pmac_refuse      (pmac_refuse),
+    .pmac_done        (pmac_in.done),
     .xgmii_tx_clk     (xgmii_tx_clk),
     .xgmii_tx_rst_n   (xgmii_tx_rst_n),
     .stamp_take       (take_q),

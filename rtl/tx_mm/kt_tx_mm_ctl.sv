@@ -13,6 +13,7 @@ module kt_tx_mm_ctl
     input  logic                    response_req,
     input  logic                    send_remote_fault,
     input  logic                    hold,
+    input  logic       [       1:0] start_ok,           // eMAC, pMAC: a new frame may start
     input  logic                    tx_ready,           // transmit FIFO write side released
     input  logic                    advance,            // framing pipeline moves
     // eMAC stream
@@ -34,6 +35,10 @@ module kt_tx_mm_ctl
     output logic                    pmac_release,
     output logic                    pmac_finish,
     output logic       [LANE_W-1:0] read_lane,
+    output logic                    emac_start,
+    output logic                    emac_refuse,
+    output logic                    pmac_start,
+    output logic                    pmac_refuse,
     // framing pipeline
     output logic                    beat_valid,
     output beat_t                   beat,
@@ -88,6 +93,8 @@ module kt_tx_mm_ctl
   logic                       pmac_resume_ready;
   logic                       wire_ok;
   logic                       job_abort;
+  logic                       start_permit;
+  logic                       refuse_now;
   logic                       drop_now;
   logic                       has_cell;
   logic                       header_go;
@@ -159,7 +166,10 @@ module kt_tx_mm_ctl
   assign has_cell = job_source_q == SRC_EMAC ? emac_held != 0 :
                     job_source_q == SRC_PMAC ? pmac_held != 0 : 1'b1;
 
-  assign header_go = state_q == ST_HEADER && !job_abort && (drop_now || advance);
+  // A new frame without its permit is refused in the cycle its header would have gone.
+  assign start_permit = job_q == JOB_EXPRESS ? start_ok[0] : job_q != JOB_PMAC || start_ok[1];
+  assign refuse_now = state_q == ST_HEADER && !job_abort && !drop_now && advance && !start_permit;
+  assign header_go = state_q == ST_HEADER && !job_abort && !refuse_now && (drop_now || advance);
   assign data_go = state_q == ST_DATA && !job_abort && has_cell && (drop_now || advance);
   // An aborted job ends with its error tail in the cycle the abort is seen, to avoid a
   // bubble that could let the transmit FIFO run dry right after the header.
@@ -233,7 +243,7 @@ module kt_tx_mm_ctl
   assign cut_lane = (cut_low_word_q == word_q && cut_low_lane_q > low_q) ? cut_low_lane_q : low_q;
   assign cut_legal = word_q < cut_high_word_q ||
                      (word_q == cut_high_word_q && cut_lane <= cut_high_lane_q);
-  assign cut_request = (emac_ready && wire_ok) || hold_q;
+  assign cut_request = (emac_ready && wire_ok && start_ok[0]) || hold_q;
   assign cut_now = job_cut_enable_q && !drop_now && cut_request && low_reached && cut_legal;
 
   assign data_high = cut_now ? COUNT_W'(cut_lane) : natural_high;
@@ -286,7 +296,7 @@ module kt_tx_mm_ctl
           end
         end
         ST_HEADER: begin
-          if (job_abort) begin
+          if (job_abort || refuse_now) begin
             state_q <= ST_IDLE;
           end else if (header_go) begin
             state_q <= ST_DATA;
@@ -393,16 +403,6 @@ module kt_tx_mm_ctl
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      job_cut_q <= 1'b0;
-    end else if (header_go) begin
-      job_cut_q <= 1'b0;
-    end else if (data_go && cut_now) begin
-      job_cut_q <= 1'b1;
-    end
-  end
-
   // PMAC CONTEXT
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -449,6 +449,17 @@ module kt_tx_mm_ctl
       next_frame_count_q <= next_frame_count_q + 1'b1;
     end else if (header_go && job_q == JOB_RESUME) begin
       pmac_frag_count_q <= pmac_frag_count_q + 1'b1;
+    end
+  end
+
+  // CUT OF THE JOB
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_cut_q <= 1'b0;
+    end else if (header_go) begin
+      job_cut_q <= 1'b0;
+    end else if (data_go && cut_now) begin
+      job_cut_q <= 1'b1;
     end
   end
 
@@ -532,6 +543,10 @@ module kt_tx_mm_ctl
   end
 
   assign read_lane   = word_q[LANE_W-1:0];
+  assign emac_start  = header_go && job_q == JOB_EXPRESS;
+  assign pmac_start  = header_go && job_q == JOB_PMAC;
+  assign emac_refuse = refuse_now && job_q == JOB_EXPRESS;
+  assign pmac_refuse = refuse_now && job_q == JOB_PMAC;
   assign emac_finish = data_go && data_final && job_source_q == SRC_EMAC;
   assign pmac_finish = data_go && data_final && job_source_q == SRC_PMAC;
 
