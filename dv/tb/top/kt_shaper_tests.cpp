@@ -327,8 +327,9 @@ bool test_shaper_rates(Harness& h) {
   regs::apply(h);
   uint64_t apply_edge = h.core_cycles();
 
-  // Each shaped class arrives 1 Gb/s above its rate, best effort at line rate
-  const uint64_t span_ns = 240000;
+  // Each shaped class arrives 1 Gb/s above its rate and best effort at 6.5 Gb/s, so every
+  // queue fills slowly and drains soon after
+  const uint64_t span_ns = 150000;
   struct Source {
     unsigned port;
     unsigned tclass;
@@ -338,19 +339,14 @@ bool test_shaper_rates(Harness& h) {
   const Source sources[] = {
       {1, high_class, 500, 500 * 8 / 3},
       {2, middle_class, 800, 800 * 8 / 4},
-      {3, low_class, 1500, 0},
+      {3, low_class, 1500, 1500 * 8 * 2 / 13},
   };
   for (const Source& source : sources) {
-    uint64_t count = source.spacing_ns ? span_ns / source.spacing_ns : span_ns / 1230;
     uint64_t ready = octet_after(h, source.port, 200);
-    for (uint64_t index = 0; index < count; ++index) {
+    for (uint64_t index = 0; index < span_ns / source.spacing_ns; ++index) {
       size_t stored = source.stored - (index % 5) * 16;
       std::vector<uint8_t> frame = tagged(EGRESS, source.port, pcp_of(source.tclass), stored);
-      if (source.spacing_ns) {
-        h.send(source.port, frame, true, ready + index * source.spacing_ns * 1000 / OCTET_PS);
-      } else {
-        h.send(source.port, frame, false);
-      }
+      h.send(source.port, frame, true, ready + index * source.spacing_ns * 1000 / OCTET_PS);
     }
   }
   uint64_t begin_fs = h.now_fs();
@@ -750,8 +746,14 @@ bool test_timed_apply(Harness& h) {
   std::vector<int64_t> credits_after;
   bool model_switched = false;
   while (sched_now(h) < apply_time + 40000 && !h.stopped()) {
-    bool near = sched_now(h) + 300 > apply_time && sched_now(h) < apply_time + 300;
-    if (!near) h.run_ns(1500);
+    // Back-to-back reads from 300 ns before S to 300 ns after it
+    uint64_t now = sched_now(h);
+    bool near = now + 300 >= apply_time && now < apply_time + 300;
+    if (now + 300 < apply_time) {
+      h.run_ns(std::min<uint64_t>(1500, apply_time - 300 - now));
+    } else if (!near) {
+      h.run_ns(1500);
+    }
     h.axil().post(false, host(KT_HOST_APPLY_STATUS));
     if (!h.run_until([&] { return h.axil().front_done(); }, 50000)) break;
     AxilMaster::Access access = h.axil().take();
