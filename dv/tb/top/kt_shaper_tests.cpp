@@ -450,7 +450,7 @@ bool test_shaper_rates(Harness& h) {
 
 // RV2-5
 // Idle slope 1 Gb/s and 1,000-octet frames every 10 us. The credit spent on a frame comes
-// back to zero in 8.2 us while the queue is empty, so every frame leaves at once.
+// back to zero in 7.3 us while the queue is empty, so every frame leaves at once.
 
 bool test_shaper_rv2_5(Harness& h) {
   if (!setup(h, false)) return false;
@@ -461,6 +461,11 @@ bool test_shaper_rv2_5(Harness& h) {
   const uint64_t spacing_ns = 10000;
   CbsSettings settings = rate_settings(tclass, 1e9, 1542 * 8 * 0.1, -1542 * 8 * 0.9);
   write_shaper(h, EGRESS, 0, settings);
+
+  // Shaper 1 names the same class with a slope that would hold each frame for about a
+  // millisecond, so any frame that waits for it shows that shaper 0 does not govern
+  CbsSettings ignored = rate_settings(tclass, 1e7, 0, -1542 * 8 * 0.999);
+  write_shaper(h, EGRESS, 1, ignored);
   regs::apply(h);
   uint64_t apply_edge = h.core_cycles();
 
@@ -986,16 +991,24 @@ bool test_gcl_depth(Harness& h) {
     uint64_t end = sched_at(h, record.end_fs);
     if (end < base || start >= base + cycle) continue;
     ++inside;
-    uint64_t slack = 3;
-    uint64_t first = start < base + slack ? 0 : (start - slack - base) / interval;
-    uint64_t final_entry = std::min<uint64_t>(depth - 1, (end + slack - base) / interval);
-    bool open = start + slack >= base;
-    for (uint64_t index = first; index <= final_entry && open; ++index) open = gates[index] & 1u;
+
+    // Entries from the first octet to the last, a core cycle allowed at each end. Before
+    // the base time the gates are GATE_DEFAULT, all open.
+    const uint64_t slack = 3;
+    bool open = true;
+    if (end > base + slack && end - slack > start + slack) {
+      uint64_t from = start + slack > base ? start + slack - base : 0;
+      uint64_t to = end - slack - base;
+      for (uint64_t at = from / interval; at <= to / interval && open; ++at) {
+        open = gates[at % depth] & 1u;
+      }
+    }
     if (!open) {
       ++outside;
       if (outside <= 5) {
         h.error("class-0 frame " + hex(record.id) + " on the pins from " +
-                std::to_string(start - base) + " to " + std::to_string(end - base) +
+                std::to_string(static_cast<int64_t>(start - base)) + " to " +
+                std::to_string(static_cast<int64_t>(end - base)) +
                 " ns into the cycle, across a closed entry");
       }
     }
