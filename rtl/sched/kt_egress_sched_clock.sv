@@ -10,28 +10,56 @@ module kt_egress_sched_clock
 );
 
   // The product sec x 10^9 is summed from the signed digits of 10^9,
-  // 2^30 - 2^26 - 2^23 + 2^21 - 2^18 - 2^16 - 2^14 + 2^11 + 2^9, one add per stage.
-  // The output is LEAD increments ahead of the bus value it was built from: two for the
-  // bus, five registers here and one because a consumer samples it an edge later.
-  localparam int unsigned LEAD_SHIFT = 3;  // LEAD = 8
+  // 2^30 - 2^26 - 2^23 + 2^21 - 2^18 - 2^16 - 2^14 + 2^11 + 2^9. Every add is split into
+  // 32-bit halves, the high half one stage after the low half with its carry. The output
+  // is LEAD increments ahead of the bus value it was built from: two for the bus, six
+  // registers here and one because a consumer samples it an edge later.
+  localparam int unsigned HALF_W = SCHED_TIME_W / 2;
+  localparam int unsigned LEAD = 9;
   localparam int unsigned LOW_NS_W = 9;  // 10^9 is a multiple of 2^9, so these bits never jump
   localparam int unsigned INC_W = LOW_NS_W + FRAC_W;
-  localparam int unsigned ADVANCE_W = INC_W + LEAD_SHIFT;
-  localparam int unsigned ADVANCE_NS_W = ADVANCE_W - FRAC_W;
+  localparam int unsigned ADVANCE_NS_W = LOW_NS_W + 4;  // whole ns of up to LEAD increments
+  localparam int unsigned PARTS = 5;
   localparam logic [INC_W-1:0] DEFAULT_INC = {LOW_NS_W'(DEFAULT_INC_NS), DEFAULT_INC_FRAC};
+  localparam logic [ADVANCE_NS_W+FRAC_W-1:0] DEFAULT_LEAD_INC =
+      (ADVANCE_NS_W + FRAC_W)'(LEAD) * (ADVANCE_NS_W + FRAC_W)'(DEFAULT_INC);
+
+  typedef logic [HALF_W-1:0] half_t;
 
   function automatic sched_time_t shifted(logic [SEC_W-1:0] sec, int unsigned amount);
     return SCHED_TIME_W'(sec) << amount;
   endfunction
 
-  // BUS REGISTER
-  logic [SEC_W-1:0] bus_sec_q;
-  logic [ NS_W-1:0] bus_ns_q;
-  logic [FRAC_W-1:0] bus_frac_q;
-  logic bus_step_q;
-  logic [INC_W-1:0] previous_low_q;  // low nanoseconds and fraction of the value before
-  logic [1:0] primed_q;  // bus values seen since reset, up to two
+  // Terms of the digit pairs: part p is plus[p] - minus[p].
+  function automatic sched_time_t part_plus(logic [SEC_W-1:0] sec, logic [NS_W-1:0] ns, int p);
+    case (p)
+      0: return shifted(sec, 30);
+      1: return shifted(sec, 21);
+      2: return shifted(sec, 9);
+      3: return shifted(sec, 11);
+      default: return SCHED_TIME_W'(ns);
+    endcase
+  endfunction
 
+  function automatic sched_time_t part_minus(logic [SEC_W-1:0] sec, int p);
+    case (p)
+      0: return shifted(sec, 26);
+      1: return shifted(sec, 23);
+      2: return shifted(sec, 16);
+      3: return shifted(sec, 14);
+      default: return shifted(sec, 18);
+    endcase
+  endfunction
+
+  // BUS REGISTER
+  logic [ SEC_W-1:0] bus_sec_q;
+  logic [  NS_W-1:0] bus_ns_q;
+  logic [FRAC_W-1:0] bus_frac_q;
+  logic              bus_step_q;
+  logic [ INC_W-1:0] previous_low_q;  // low nanoseconds and fraction of the value before
+  logic [       1:0] primed_q;  // bus values seen since reset, up to two
+
+  // Always enabled: every stage of the pipe moves at every edge.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       bus_sec_q      <= '0;
@@ -57,91 +85,213 @@ module kt_egress_sched_clock
   end
 
   // INCREMENT
-  // Measured between consecutive bus values. A stepped value is skipped, so the increment
-  // of the cycles before the step stands in for it.
-  logic [INC_W-1:0] increment_q;
-  logic increment_load;
+  // Measured between consecutive bus values, fraction first. A stepped value is skipped,
+  // so the increment of the cycles before the step stands in for it.
+  logic [       FRAC_W:0] frac_difference_q;
+  logic [ LOW_NS_W-1:0] ns_current_q;
+  logic [ LOW_NS_W-1:0] ns_previous_q;
+  logic                 difference_valid_q;
+  logic [    INC_W-1:0] increment_q;
 
-  assign increment_load = primed_q == 2'd2 && !bus_step_q;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      frac_difference_q  <= '0;
+      ns_current_q       <= '0;
+      ns_previous_q      <= '0;
+      difference_valid_q <= 1'b0;
+    end else begin
+      frac_difference_q  <= {1'b0, bus_frac_q} - {1'b0, previous_low_q[FRAC_W-1:0]};
+      ns_current_q       <= bus_ns_q[LOW_NS_W-1:0];
+      ns_previous_q      <= previous_low_q[INC_W-1:FRAC_W];
+      difference_valid_q <= primed_q == 2'd2 && !bus_step_q;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       increment_q <= DEFAULT_INC;
-    end else if (increment_load) begin
-      increment_q <= {bus_ns_q[LOW_NS_W-1:0], bus_frac_q} - previous_low_q;
+    end else if (difference_valid_q) begin
+      increment_q <= {
+        ns_current_q - ns_previous_q - LOW_NS_W'(frac_difference_q[FRAC_W]),
+        frac_difference_q[FRAC_W-1:0]
+      };
     end
   end
 
-  // STAGE 1: PAIRS OF DIGITS
-  sched_time_t part_a_q;
-  sched_time_t part_b_q;
-  sched_time_t part_c_q;
-  sched_time_t part_d_q;
-  sched_time_t part_e_q;
-  logic [FRAC_W-1:0] frac_1_q;
+  // LEAD x INCREMENT
+  // Nine increments as eight plus one, low half then high half, so that both halves
+  // always belong to one increment.
+  logic [FRAC_W:0] lead_low_sum;
+  logic [FRAC_W-1:0] lead_low_q;
+  logic lead_carry_q;
+  logic [ADVANCE_NS_W-1:0] lead_high_a_q;
+  logic [ADVANCE_NS_W-1:0] lead_high_b_q;
+  logic [FRAC_W-1:0] lead_frac_q;
+  logic [ADVANCE_NS_W-1:0] lead_ns_q;
+
+  assign lead_low_sum = {1'b0, increment_q[FRAC_W-4:0], 3'b000} + {1'b0, increment_q[FRAC_W-1:0]};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lead_low_q    <= DEFAULT_LEAD_INC[FRAC_W-1:0];
+      lead_carry_q  <= 1'b0;
+      lead_high_a_q <= DEFAULT_LEAD_INC[FRAC_W+:ADVANCE_NS_W];
+      lead_high_b_q <= '0;
+      lead_frac_q   <= DEFAULT_LEAD_INC[FRAC_W-1:0];
+      lead_ns_q     <= DEFAULT_LEAD_INC[FRAC_W+:ADVANCE_NS_W];
+    end else begin
+      lead_low_q    <= lead_low_sum[FRAC_W-1:0];
+      lead_carry_q  <= lead_low_sum[FRAC_W];
+      lead_high_a_q <= ADVANCE_NS_W'(increment_q[INC_W-1:FRAC_W-3]);
+      lead_high_b_q <= ADVANCE_NS_W'(increment_q[INC_W-1:FRAC_W]);
+      lead_frac_q   <= lead_low_q;
+      lead_ns_q     <= lead_high_a_q + lead_high_b_q + ADVANCE_NS_W'(lead_carry_q);
+    end
+  end
+
+  // STAGE 1: LOW HALVES OF THE DIGIT PAIRS, CARRY OF THE ADVANCE
+  logic [FRAC_W:0] advance_low;
+  half_t part_low_q[PARTS];
+  logic [PARTS-1:0] part_carry_q;
+  logic [SEC_W-1:0] sec_1_q;
+  logic [NS_W-1:0] ns_1_q;
+  logic advance_carry_1_q;
+  logic [ADVANCE_NS_W-1:0] advance_ns_1_q;
   logic step_1_q;
 
-  // Always enabled: every stage of the pipe moves at every edge.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      part_a_q <= '0;
-      part_b_q <= '0;
-      part_c_q <= '0;
-      part_d_q <= '0;
-      part_e_q <= '0;
-      frac_1_q <= '0;
-      step_1_q <= 1'b0;
-    end else begin
-      part_a_q <= shifted(bus_sec_q, 30) - shifted(bus_sec_q, 26);
-      part_b_q <= shifted(bus_sec_q, 21) - shifted(bus_sec_q, 23);
-      part_c_q <= shifted(bus_sec_q, 9) - shifted(bus_sec_q, 16);
-      part_d_q <= shifted(bus_sec_q, 11) - shifted(bus_sec_q, 14);
-      part_e_q <= SCHED_TIME_W'(bus_ns_q) - shifted(bus_sec_q, 18);
-      frac_1_q <= bus_frac_q;
-      step_1_q <= bus_step_q;
+  assign advance_low = {1'b0, bus_frac_q} + {1'b0, lead_frac_q};
+
+  sched_time_t plus_1[PARTS];
+  sched_time_t minus_1[PARTS];
+  logic [HALF_W:0] low_1[PARTS];
+
+  always_comb begin
+    for (int p = 0; p < PARTS; p++) begin
+      plus_1[p]  = part_plus(bus_sec_q, bus_ns_q, p);
+      minus_1[p] = part_minus(bus_sec_q, p);
+      low_1[p]   = {1'b0, plus_1[p][HALF_W-1:0]} + {1'b0, ~minus_1[p][HALF_W-1:0]} +
+          (HALF_W + 1)'(1);
     end
   end
 
-  // STAGE 2: QUADS AND ADVANCE
-  sched_time_t sum_ab_q;
-  sched_time_t sum_cd_q;
-  sched_time_t part_e_2_q;
-  logic [ADVANCE_NS_W-1:0] advance_q;  // whole nanoseconds of frac + LEAD x increment
-  logic step_2_q;
-  logic [ADVANCE_NS_W-1:0] advance;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < PARTS; p++) begin
+        part_low_q[p] <= '0;
+      end
+      part_carry_q      <= '0;
+      sec_1_q           <= '0;
+      ns_1_q            <= '0;
+      advance_carry_1_q <= 1'b0;
+      advance_ns_1_q    <= '0;
+      step_1_q          <= 1'b0;
+    end else begin
+      for (int p = 0; p < PARTS; p++) begin
+        part_low_q[p]   <= low_1[p][HALF_W-1:0];
+        part_carry_q[p] <= low_1[p][HALF_W];
+      end
+      sec_1_q           <= bus_sec_q;
+      ns_1_q            <= bus_ns_q;
+      advance_carry_1_q <= advance_low[FRAC_W];
+      advance_ns_1_q    <= lead_ns_q;
+      step_1_q          <= bus_step_q;
+    end
+  end
 
-  assign advance = ADVANCE_NS_W'(({increment_q, LEAD_SHIFT'(0)} + ADVANCE_W'(frac_1_q)) >> FRAC_W);
+  // STAGE 2: HIGH HALVES OF THE PAIRS, LOW HALVES OF THE QUADS, ADVANCE
+  half_t part_high_q[PARTS];
+  half_t sum_ab_low_q;
+  half_t sum_cd_low_q;
+  logic sum_ab_carry_q;
+  logic sum_cd_carry_q;
+  half_t part_e_low_2_q;
+  logic [ADVANCE_NS_W-1:0] advance_q;
+  logic step_2_q;
+
+  sched_time_t plus_2[PARTS];
+  sched_time_t minus_2[PARTS];
+
+  always_comb begin
+    for (int p = 0; p < PARTS; p++) begin
+      plus_2[p]  = part_plus(sec_1_q, ns_1_q, p);
+      minus_2[p] = part_minus(sec_1_q, p);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      sum_ab_q   <= '0;
-      sum_cd_q   <= '0;
-      part_e_2_q <= '0;
-      advance_q  <= '0;
-      step_2_q   <= 1'b0;
+      for (int p = 0; p < PARTS; p++) begin
+        part_high_q[p] <= '0;
+      end
+      sum_ab_low_q   <= '0;
+      sum_cd_low_q   <= '0;
+      sum_ab_carry_q <= 1'b0;
+      sum_cd_carry_q <= 1'b0;
+      part_e_low_2_q <= '0;
+      advance_q      <= '0;
+      step_2_q       <= 1'b0;
     end else begin
-      sum_ab_q   <= part_a_q + part_b_q;
-      sum_cd_q   <= part_c_q + part_d_q;
-      part_e_2_q <= part_e_q;
-      advance_q  <= advance;
-      step_2_q   <= step_1_q;
+      for (int p = 0; p < PARTS; p++) begin
+        part_high_q[p] <= plus_2[p][SCHED_TIME_W-1:HALF_W] + ~minus_2[p][SCHED_TIME_W-1:HALF_W] +
+            HALF_W'(part_carry_q[p]);
+      end
+      {sum_ab_carry_q, sum_ab_low_q} <= {1'b0, part_low_q[0]} + {1'b0, part_low_q[1]};
+      {sum_cd_carry_q, sum_cd_low_q} <= {1'b0, part_low_q[2]} + {1'b0, part_low_q[3]};
+      part_e_low_2_q <= part_low_q[4];
+      advance_q <= advance_ns_1_q + ADVANCE_NS_W'(advance_carry_1_q);
+      step_2_q <= step_1_q;
     end
   end
 
   // STAGE 3
-  sched_time_t sum_abcd_q;
-  sched_time_t sum_e_q;
-  logic step_3_q;
+  half_t sum_ab_high_q;
+  half_t sum_cd_high_q;
+  half_t part_e_high_3_q;
+  half_t sum_abcd_low_q;
+  logic  sum_abcd_carry_q;
+  half_t sum_e_low_q;
+  logic  sum_e_carry_q;
+  logic  step_3_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      sum_abcd_q <= '0;
-      sum_e_q    <= '0;
-      step_3_q   <= 1'b0;
+      sum_ab_high_q    <= '0;
+      sum_cd_high_q    <= '0;
+      part_e_high_3_q  <= '0;
+      sum_abcd_low_q   <= '0;
+      sum_abcd_carry_q <= 1'b0;
+      sum_e_low_q      <= '0;
+      sum_e_carry_q    <= 1'b0;
+      step_3_q         <= 1'b0;
     end else begin
-      sum_abcd_q <= sum_ab_q + sum_cd_q;
-      sum_e_q    <= part_e_2_q + SCHED_TIME_W'(advance_q);
-      step_3_q   <= step_2_q;
+      sum_ab_high_q <= part_high_q[0] + part_high_q[1] + HALF_W'(sum_ab_carry_q);
+      sum_cd_high_q <= part_high_q[2] + part_high_q[3] + HALF_W'(sum_cd_carry_q);
+      part_e_high_3_q <= part_high_q[4];
+      {sum_abcd_carry_q, sum_abcd_low_q} <= {1'b0, sum_ab_low_q} + {1'b0, sum_cd_low_q};
+      {sum_e_carry_q, sum_e_low_q} <= {1'b0, part_e_low_2_q} + (HALF_W + 1)'(advance_q);
+      step_3_q <= step_2_q;
+    end
+  end
+
+  // STAGE 4
+  half_t sum_abcd_high_q;
+  half_t sum_e_high_q;
+  half_t now_low_q;
+  logic  now_carry_q;
+  logic  step_4_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sum_abcd_high_q <= '0;
+      sum_e_high_q    <= '0;
+      now_low_q       <= '0;
+      now_carry_q     <= 1'b0;
+      step_4_q        <= 1'b0;
+    end else begin
+      sum_abcd_high_q <= sum_ab_high_q + sum_cd_high_q + HALF_W'(sum_abcd_carry_q);
+      sum_e_high_q <= part_e_high_3_q + HALF_W'(sum_e_carry_q);
+      {now_carry_q, now_low_q} <= {1'b0, sum_abcd_low_q} + {1'b0, sum_e_low_q};
+      step_4_q <= step_3_q;
     end
   end
 
@@ -151,8 +301,8 @@ module kt_egress_sched_clock
       now_ns <= '0;
       step   <= 1'b0;
     end else begin
-      now_ns <= sum_abcd_q + sum_e_q;
-      step   <= step_3_q;
+      now_ns <= {sum_abcd_high_q + sum_e_high_q + HALF_W'(now_carry_q), now_low_q};
+      step   <= step_4_q;
     end
   end
 

@@ -168,31 +168,51 @@ module kt_egress_sched_gcl
   // BASE TIME
   // Seconds times 10^9 are summed from the digits of the constant, starting the cycle
   // after a base register is written: the nanoseconds less 2^18 seconds, then four pairs
-  // of digits, one three-input add a cycle.
-  localparam int unsigned BASE_STEPS = 4;
+  // of digits. Each term is registered, added to the low half at the next edge, and to the
+  // high half one edge later with the carry of the low half.
+  localparam int unsigned HALF_W = SCHED_TIME_W / 2;
+  localparam logic [2:0] BASE_TERMS = 3'd5;
   logic [SEC_W-1:0] base_sec;
   logic base_start_q;
-  logic base_busy_q;
-  logic [1:0] base_step_q;
-  sched_time_t base_q;
+  logic [2:0] base_term_q;  // next term to load
+  logic base_load_q;  // base_plus_q and base_minus_q hold a term
+  logic base_high_due_q;  // the high half owes the term before
   sched_time_t base_plus;
   sched_time_t base_minus;
+  sched_time_t base_plus_q;
+  sched_time_t base_minus_q;
+  logic [HALF_W-1:0] base_high_plus_q;
+  logic [HALF_W-1:0] base_high_minus_q;
+  logic [HALF_W-1:0] base_low_q;
+  logic [HALF_W-1:0] base_high_q;
+  logic [1:0] base_carry_q;
+  logic [HALF_W+1:0] base_low_sum;
+  logic base_more;
+  sched_time_t base_q;
   logic base_ready;
 
   assign base_sec = {base_sec_hi_q, base_sec_lo_q};
-  assign base_ready = !base_start_q && !base_busy_q;
+  assign base_more = base_term_q != BASE_TERMS;
+  assign base_ready = !base_start_q && !base_load_q && !base_high_due_q;
+  assign base_q = {base_high_q, base_low_q};
+  assign base_low_sum = {2'b00, base_low_q} + {2'b00, base_plus_q[HALF_W-1:0]} +
+      {2'b00, ~base_minus_q[HALF_W-1:0]} + (HALF_W + 2)'(1);
 
   always_comb begin
-    case (base_step_q)
-      2'd0: begin
+    case (base_start_q ? 3'd0 : base_term_q)
+      3'd0: begin
+        base_plus  = SCHED_TIME_W'(base_ns_q);
+        base_minus = shifted(base_sec, 18);
+      end
+      3'd1: begin
         base_plus  = shifted(base_sec, 30);
         base_minus = shifted(base_sec, 26);
       end
-      2'd1: begin
+      3'd2: begin
         base_plus  = shifted(base_sec, 21);
         base_minus = shifted(base_sec, 23);
       end
-      2'd2: begin
+      3'd3: begin
         base_plus  = shifted(base_sec, 9);
         base_minus = shifted(base_sec, 16);
       end
@@ -205,26 +225,39 @@ module kt_egress_sched_gcl
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      base_start_q <= 1'b0;
-      base_busy_q  <= 1'b0;
-      base_step_q  <= '0;
-    end else if (base_write || base_start_q || base_busy_q) begin
-      base_start_q <= base_write;
-      if (base_start_q) begin
-        base_busy_q <= 1'b1;
-        base_step_q <= '0;
-      end else if (base_busy_q) begin
-        base_busy_q <= base_step_q != 2'(BASE_STEPS - 1);
-        base_step_q <= base_step_q + 2'd1;
-      end
+      base_start_q    <= 1'b0;
+      base_term_q     <= '0;
+      base_load_q     <= 1'b0;
+      base_high_due_q <= 1'b0;
+    end else if (base_write || !base_ready) begin
+      base_start_q    <= base_write;
+      base_term_q     <= base_start_q ? 3'd1 : base_term_q + 3'(base_load_q && base_more);
+      base_load_q     <= base_start_q || (base_load_q && base_more);
+      base_high_due_q <= !base_start_q && base_load_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (base_start_q || (base_load_q && base_more)) begin
+      base_plus_q  <= base_plus;
+      base_minus_q <= base_minus;
     end
   end
 
   always_ff @(posedge clk) begin
     if (base_start_q) begin
-      base_q <= SCHED_TIME_W'(base_ns_q) - shifted(base_sec, 18);
-    end else if (base_busy_q) begin
-      base_q <= base_q + base_plus - base_minus;
+      base_low_q  <= '0;
+      base_high_q <= '0;
+    end else begin
+      if (base_load_q) begin
+        base_low_q        <= base_low_sum[HALF_W-1:0];
+        base_carry_q      <= base_low_sum[HALF_W+:2];
+        base_high_plus_q  <= base_plus_q[SCHED_TIME_W-1:HALF_W];
+        base_high_minus_q <= base_minus_q[SCHED_TIME_W-1:HALF_W];
+      end
+      if (base_high_due_q) begin
+        base_high_q <= base_high_q + base_high_plus_q + ~base_high_minus_q + HALF_W'(base_carry_q);
+      end
     end
   end
 

@@ -51,12 +51,16 @@ module kt_egress_sched_lookahead
 );
 
   localparam int unsigned COUNT_W = $clog2(SLOTS + 1);
+  localparam int unsigned HALF_W = SCHED_TIME_W / 2;
 
   // ARMED LIST
   logic                      armed_q;
   logic                      armed_bank_q;
   sched_time_t               armed_base_q;
   logic [GCL_INTERVAL_W-1:0] armed_cycle_q;
+  sched_time_t               armed_end_q;  // end of the first cycle, high half one edge late
+  logic                      armed_end_carry_q;
+  logic                      armed_ready_q;
   logic [      LENGTH_W-1:0] armed_length_q;
 
   // READER POSITION
@@ -67,9 +71,11 @@ module kt_egress_sched_lookahead
   logic [       INDEX_W-1:0] index_q;
   sched_time_t               start_q;  // start of the entry at index_q
   sched_time_t               cycle_end_q;
+  sched_time_t               end_next_q;  // cycle_end_q + cycle_q, high half one edge late
+  logic                      end_carry_q;
+  logic                      end_high_due_q;
   logic [GCL_INTERVAL_W-1:0] remain_q;  // cycle_end_q - start_q
   logic                      first_q;  // the next entry pushed opens a new list
-  logic                      end_due_q;  // cycle_end_q still owes this cycle's add
   logic                      data_q;  // the entry at index_q arrives from the RAM
 
   logic [       COUNT_W-1:0] count_q;
@@ -92,7 +98,7 @@ module kt_egress_sched_lookahead
   logic                      reader_read;
 
   assign past_base = !active_q || (start_q >= armed_base_q);
-  assign switch_over = armed_q && past_base && !data_q;
+  assign switch_over = armed_q && armed_ready_q && past_base && !data_q;
   assign reader_read = active_q && !switch_over && !data_q && (count_q < COUNT_W'(SLOTS)) &&
       (start_q < read_limit);
 
@@ -127,20 +133,39 @@ module kt_egress_sched_lookahead
       armed_base_q   <= arm_base;
       armed_cycle_q  <= arm_cycle;
       armed_length_q <= arm_length;
+      {armed_end_carry_q, armed_end_q[HALF_W-1:0]} <=
+          {1'b0, arm_base[HALF_W-1:0]} + (HALF_W + 1)'(arm_cycle);
+    end
+  end
+
+  // The high half of the first cycle end is added one edge after the arming, and the
+  // reader does not switch over before it is there.
+  always_ff @(posedge clk) begin
+    if (armed_q && !armed_ready_q) begin
+      armed_end_q[SCHED_TIME_W-1:HALF_W] <=
+          armed_base_q[SCHED_TIME_W-1:HALF_W] + HALF_W'(armed_end_carry_q);
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      active_q  <= 1'b0;
-      first_q   <= 1'b0;
-      end_due_q <= 1'b0;
-      data_q    <= 1'b0;
+      armed_ready_q <= 1'b0;
+    end else if (arm || stop || armed_q != armed_ready_q) begin
+      armed_ready_q <= armed_q && !arm && !stop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active_q       <= 1'b0;
+      first_q        <= 1'b0;
+      end_high_due_q <= 1'b0;
+      data_q         <= 1'b0;
     end else if (stop) begin
-      active_q  <= 1'b0;
-      first_q   <= 1'b0;
-      end_due_q <= 1'b0;
-      data_q    <= 1'b0;
+      active_q       <= 1'b0;
+      first_q        <= 1'b0;
+      end_high_due_q <= 1'b0;
+      data_q         <= 1'b0;
     end else begin
       if (switch_over) begin
         active_q <= 1'b1;
@@ -148,12 +173,31 @@ module kt_egress_sched_lookahead
       if (switch_over || push) begin
         first_q <= switch_over;
       end
-      if (switch_over || end_due_q || data_q) begin
-        end_due_q <= data_q && wrap;
+      if (switch_over || end_high_due_q || data_q) begin
+        end_high_due_q <= switch_over || (data_q && wrap);
       end
       if (reader_read || data_q) begin
         data_q <= reader_read;
       end
+    end
+  end
+
+  // CYCLE ENDS
+  // The end after the current one is kept ready, its low half added when the current end is
+  // loaded and its high half one edge later. Loads are at least two edges apart.
+  always_ff @(posedge clk) begin
+    if (switch_over) begin
+      cycle_end_q <= armed_end_q;
+      {end_carry_q, end_next_q[HALF_W-1:0]} <=
+          {1'b0, armed_end_q[HALF_W-1:0]} + (HALF_W + 1)'(armed_cycle_q);
+      end_next_q[SCHED_TIME_W-1:HALF_W] <= armed_end_q[SCHED_TIME_W-1:HALF_W];
+    end else if (data_q && wrap) begin
+      cycle_end_q <= end_next_q;
+      {end_carry_q, end_next_q[HALF_W-1:0]} <=
+          {1'b0, end_next_q[HALF_W-1:0]} + (HALF_W + 1)'(cycle_q);
+    end else if (end_high_due_q) begin
+      end_next_q[SCHED_TIME_W-1:HALF_W] <=
+          end_next_q[SCHED_TIME_W-1:HALF_W] + HALF_W'(end_carry_q);
     end
   end
 
@@ -164,12 +208,8 @@ module kt_egress_sched_lookahead
       cycle_q     <= armed_cycle_q;
       index_q     <= '0;
       start_q     <= armed_base_q;
-      cycle_end_q <= armed_base_q + SCHED_TIME_W'(armed_cycle_q);
       remain_q    <= armed_cycle_q;
     end else begin
-      if (end_due_q) begin
-        cycle_end_q <= cycle_end_q + SCHED_TIME_W'(cycle_q);
-      end
       if (data_q) begin
         index_q  <= wrap ? '0 : index_q + INDEX_W'(1);
         start_q  <= wrap ? cycle_end_q : start_q + SCHED_TIME_W'(interval);
@@ -181,11 +221,9 @@ module kt_egress_sched_lookahead
   // BUFFER
   // A shift register with the head in slot 0. The walker pops up to two entries, and the
   // entry read lands behind those that stay.
-  logic [COUNT_W-1:0] kept;
   logic [COUNT_W-1:0] count_next;
 
-  assign kept = count_q - COUNT_W'(pop);
-  assign count_next = kept + COUNT_W'(push);
+  assign count_next = count_q - COUNT_W'(pop) + COUNT_W'(push);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -197,12 +235,22 @@ module kt_egress_sched_lookahead
     end
   end
 
+  // Where the entry read lands is worked out for each pop count ahead of the walker's
+  // compare, which then only selects.
   for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_slot
     localparam int unsigned NEXT = slot + 1 < SLOTS ? slot + 1 : slot;
     localparam int unsigned AFTER = slot + 2 < SLOTS ? slot + 2 : slot;
+    logic [2:0] land;  // the entry read lands here after popping 0, 1 or 2
     logic load_new;
+    logic load_next;
+    logic load_after;
 
-    assign load_new = push && (kept == COUNT_W'(slot));
+    assign land[0] = push && (count_q == COUNT_W'(slot));
+    assign land[1] = push && (count_q == COUNT_W'(slot + 1));
+    assign land[2] = push && (count_q == COUNT_W'(slot + 2));
+    assign load_new = pop == 2'd2 ? land[2] : pop == 2'd1 ? land[1] : land[0];
+    assign load_next = pop == 2'd1 && !land[1];
+    assign load_after = pop == 2'd2 && !land[2];
     assign slot_valid[slot] = count_q > COUNT_W'(slot);
 
     always_ff @(posedge clk) begin
@@ -213,14 +261,14 @@ module kt_egress_sched_lookahead
         slot_first[slot] <= first_q;
         slot_bank[slot]  <= bank_q;
         slot_index[slot] <= index_q;
-      end else if (pop == 2'd1) begin
+      end else if (load_next) begin
         slot_start[slot] <= slot_start[NEXT];
         slot_gates[slot] <= slot_gates[NEXT];
         slot_op[slot]    <= slot_op[NEXT];
         slot_first[slot] <= slot_first[NEXT];
         slot_bank[slot]  <= slot_bank[NEXT];
         slot_index[slot] <= slot_index[NEXT];
-      end else if (pop == 2'd2) begin
+      end else if (load_after) begin
         slot_start[slot] <= slot_start[AFTER];
         slot_gates[slot] <= slot_gates[AFTER];
         slot_op[slot]    <= slot_op[AFTER];
@@ -318,12 +366,20 @@ module kt_egress_sched_lookahead
   // A window start below the guard band gives zero, and no window gives never. The next
   // window is found one cycle behind the walker, so it is dropped while it is the window
   // that the walker has just entered.
+  // The band only reaches the low bits, so the high bits are the value's or one less,
+  // chosen by the borrow.
+  localparam int unsigned UPPER_W = SCHED_TIME_W - GUARD_BAND_W;
+
   function automatic sched_time_t less_guard(sched_time_t value, logic [GUARD_BAND_W-1:0] band);
-    logic [SCHED_TIME_W:0] difference;
-    difference = {1'b0, value} - (SCHED_TIME_W + 1)'(band);
+    logic [GUARD_BAND_W:0] lower;
+    logic [UPPER_W-1:0] upper;
+    logic [UPPER_W-1:0] upper_less;
+    lower = {1'b0, value[GUARD_BAND_W-1:0]} - {1'b0, band};
+    upper = value[SCHED_TIME_W-1:GUARD_BAND_W];
+    upper_less = upper - UPPER_W'(1);
     if (value == SCHED_TIME_NEVER) return SCHED_TIME_NEVER;
-    if (difference[SCHED_TIME_W]) return '0;
-    return difference[SCHED_TIME_W-1:0];
+    if (lower[GUARD_BAND_W] && upper == '0) return '0;
+    return {lower[GUARD_BAND_W] ? upper_less : upper, lower[GUARD_BAND_W-1:0]};
   endfunction
 
   sched_time_t hold_time_q;

@@ -627,7 +627,7 @@ module kt_sched_gcl_tb #(
       past_time[age] = time_now;
       past_step[age] = 1'b0;
     end
-    clock_settle_until = 12;
+    clock_settle_until = 14;  // the bus, the clock pipe and the increment filled
     repeat (8) @(negedge clk);
     rst_n = 1'b1;
     repeat (16) @(negedge clk);
