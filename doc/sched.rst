@@ -28,10 +28,22 @@ plain binary, so entry times carry no rounding.
 We write ``T(n)`` for the PTP time after core edge ``n`` (``doc/time.rst``) and say that a
 scheduled time ``S`` is *reached* at the first core edge ``n`` with ``T(n) >= S``. Every
 gate change, HOLD edge and timed apply below takes effect at the edge at which its time is
-reached, so it is seen on the outputs in the cycle after that edge. The time bus is two
-cycles late and the converter adds its own stages, so the walker compares against a time
-advanced by the increment that it measures between consecutive values of ``now``. Tests
-allow one core cycle either way.
+reached, so it is seen on the outputs in the cycle after that edge. Tests allow one core
+cycle either way.
+
+The time bus is two cycles late and the converter (``kt_egress_sched_clock``) adds six
+register stages, so it advances its result by nine increments. It measures the increment
+as the difference of consecutive values of ``now``, from the fraction and the low nine bits
+of the nanoseconds, which never jump at a second boundary because 10^9 is a multiple of
+2^9. The fraction is kept to the last add, so the value that a register samples at edge
+``n`` is exactly the whole nanoseconds of ``T(n)`` while the increment is steady. For nine
+cycles after a rate change it can be off by nine times the change of the increment, which
+moves it by one nanosecond only where ``T(n)`` is that close to a whole nanosecond. The
+first value after a step comes with the converter's ``step`` pulse, eight edges after the
+step is in ``T``, and the lists stop at the next edge. In ``make test-sched_gcl`` the
+converter matched ``T(n)`` at every edge but the ten after each rate change or step, which
+are not checked, and every gate change and HOLD edge took effect at exactly the edge at
+which its time was reached.
 
 Gate control lists
 ------------------
@@ -88,12 +100,16 @@ running sums, so no error builds up over cycles.
   the rest of the list is skipped in that cycle.
 * An entry with an interval of zero is skipped and has no effect.
 
-While no list runs (after reset, after ``STOP`` or after a step), the gates take
-``GATE_DEFAULT`` (reset 0xFF, all open), HOLD from the schedule is released, and the fit
-checks see no gate close and no express window, which is the behavior of release 1.
+While no list runs and none is armed (after reset, after ``STOP`` or after a step), the
+gates take ``GATE_DEFAULT`` (reset 0xFF, all open), HOLD from the schedule is released, and
+the fit checks see no gate close and no express window, which is the behavior of release 1.
+An armed list is read ahead before its base time even when no list runs, so the fit checks
+and the scheduled HOLD see its first gate closes and its first window while the gates still
+take ``GATE_DEFAULT``.
 
 A step of the PTP time (the ``step`` pulse of the time bus) stops the running list and
-cancels an armed list on every port, and flags ``STEP_STOP``. Entry times are in PTP time,
+cancels an armed list on every port, and flags ``STEP_STOP`` where a list was running or
+armed. Entry times are in PTP time,
 and finding the entry that covers the stepped time would need a divide or a search of the
 list, so software arms the list again after a step. A rate change does not disturb the
 list.
@@ -103,14 +119,19 @@ Lookahead and walker
 
 A lookahead reader per port is the only reader of its list RAM. It computes the start time
 of each entry as above and keeps the next ``LOOKAHEAD_ENTRIES`` (8) entries, with their
-start times, in registers, reading one entry every two core cycles. When a list is armed
-it reads across the base time into the new list, so the first entries of the new list are
-in the buffer before ``B``.
+start times, in registers, reading one entry every two core cycles. Entries with an
+interval of zero are not buffered. It reads no entry that starts ``ARM_LEAD_NS`` (4,096 ns)
+or more after the time, so no buffered entry can start at or after the base time of a list
+that arming still accepts. When a list is armed it reads across the base time into the new
+list, so the first entries of the new list are in the buffer before ``B``.
 
 The walker takes entries from the head of that buffer. When the start time of the next
 entry is reached, it loads the entry's gate states and operation, so ``gates`` and the
 scheduled HOLD change on that edge. Two entries that start on one edge take effect in that
-edge in list order, so only the later one is seen.
+edge in list order, so only the later one is seen. A third entry that starts within the same
+core cycle takes effect one edge late. The switchover takes effect with the first entry of
+the new list whose interval is not zero, so a list whose intervals are all zero never
+switches over.
 
 From the buffer the lookahead derives, every cycle and for each port:
 
@@ -121,12 +142,35 @@ From the buffer the lookahead derives, every cycle and for each port:
   ``SET_AND_HOLD`` entry outside a window, or the end of the buffer if none is buffered,
 * the HOLD time ``H = W - GUARD_BAND``.
 
+The close times and ``W`` are registered from the buffer and the walker of the cycle
+before, and ``H`` one cycle after ``W``. While a list runs they only move later, so an older
+value errs on the closed side and the scheduler's three cycles need nothing added for
+them. While no list runs and none is armed, all three are ``SCHED_TIME_NEVER``.
+
 The horizon that the fit checks need is the longest frame (1,542 octets with preamble,
 FCS and IPG, 1,233.6 ns) plus ``TX_LEAD_NS`` plus the largest guard band that software
-may set. With seven buffered entries ahead of the one in progress, entries of at least
-256 ns keep a horizon of 1,792 ns, which covers a guard band of up to 446 ns. Shorter
-entries are allowed, and then frames near the end of the buffer are refused that would
-have fitted.
+may set. The walker keeps the entry in progress in its own registers, so the buffer holds
+eight entries ahead of it, and the least horizon is eight intervals less the time to refill
+the buffer. Entries of at least 225 ns keep a horizon of 1,792 ns, which covers a guard
+band of up to 446 ns. The read limit caps the horizon at about 4,080 ns. Shorter entries
+are allowed, and then frames near the end of the buffer are refused that would have
+fitted.
+
+.. list-table:: Least horizon over 200 entries of one interval (``make test-sched_gcl``, test ``horizon``)
+   :header-rows: 1
+
+   * - Interval (ns)
+     - Horizon (ns)
+   * - 200
+     - 1,592
+   * - 225
+     - 1,792
+   * - 230
+     - 1,830
+   * - 256
+     - 2,037
+   * - 512
+     - 4,079
 
 HOLD and guard band
 -------------------
@@ -136,6 +180,11 @@ entry. The scheduled HOLD of a port rises when ``H = W - GUARD_BAND`` is reached
 when the window ends. When the next window's ``H`` is reached before the current window
 ends, HOLD stays high. ``mm.hold`` of the port is the scheduled HOLD or the ``HOLD`` bit of
 ``MM_CTL``.
+
+HOLD rises on time when the window's ``SET_AND_HOLD`` entry is buffered three cycles before
+``H`` is reached, which holds when fewer than seven entries start between ``H`` and ``W``.
+The next window is found two cycles behind the walker, so after a window that lasts a
+single core cycle HOLD can stay high for one more cycle.
 
 The guard band must cover the longest time from the edge at which HOLD rises to the last
 preemptable octet on the pins. That is the HOLD register and the transmit MAC Merge's
@@ -324,7 +373,8 @@ Requests that meet
      - The write is to the bank that was administrative before the edge and is ignored
        with ``ERR_BUSY``, because the list was still armed.
    * - ``ARM`` and ``STOP`` written one after the other
-     - Each takes effect one cycle after its write, in order.
+     - Each takes effect in order, ``STOP`` one cycle after its write and ``ARM`` when it is
+       answered.
    * - Step pulse and a base time reached in one cycle
      - The step wins: both lists stop and ``STEP_STOP`` is set.
    * - Write of ``QUEUE_MODE`` and ``CFG_APPLY`` in one cycle

@@ -5,7 +5,8 @@ The window starts at 0xC0000. Offsets below are from the window start. Reserved 
 as zero and ignore writes. Writes to read-only registers are ignored and complete without
 error. ``QUEUE_MODE``, ``GUARD_BAND`` and the shaper settings are shadowed and take effect
 on the apply pulse (``CFG_APPLY`` or a timed apply). Registers answer one cycle after the
-request, except the two entry registers, which answer within eight cycles.
+request, except reads of the two entry registers and a write of ``ARM``, which answer
+within eight cycles.
 
 Each port has a block of registers for its gate control list and shapers at
 ``0x1000 + 0x100 * p``. The window raises event 0 (``IRQ_STATUS`` bit 12) in the cycle
@@ -104,7 +105,9 @@ Queue ``q`` is class ``q mod 8`` of port ``q / 8``, the CPU port last.
 ``GATE_CTL`` (0x1000 + 0x100 * p)
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Not shadowed. Both fields act one cycle after the write and read as zero.
+Not shadowed. Both fields read as zero. ``STOP`` acts one cycle after the write. A write
+of ``ARM`` is answered when the arming is decided, which waits for the base time to be
+converted to nanoseconds, seven cycles after the last write of a base register.
 
 .. list-table::
    :header-rows: 1
