@@ -621,8 +621,12 @@ module kt_sched_gcl_tb #(
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
     if (!$value$plusargs("test=%s", test_name)) test_name = "plain";
-    // A PTP time in the seconds of a real date, a microsecond before a second boundary.
+    // A PTP time in the seconds of a real date, a microsecond before a second boundary, or
+    // for the halves test 40 us before the low 32 bits of the nanoseconds wrap.
     time_now = (wide_t'(64'd1_766_000_000) * wide_t'(NS_PER_SECOND) + wide_t'(999_999_000)) << 32;
+    if (test_name == "halves" || test_name == "halves_end") begin
+      time_now = (((wide_t'(whole_ns(time_now)) >> 32) + 1 << 32) - wide_t'(40_000)) << 32;
+    end
     for (int age = 0; age < 4; age++) begin
       past_time[age] = time_now;
       past_step[age] = 1'b0;

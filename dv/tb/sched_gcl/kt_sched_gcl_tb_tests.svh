@@ -102,6 +102,32 @@ task automatic test_short();
   wait_until(base + 40 * 6031);
 endtask
 
+// Cycle ends and base times on both sides of a carry into the high 32 bits of the time.
+task automatic test_halves();
+  int first;
+  int second;
+  longint unsigned base;
+  logic [31:0] status;
+  first = plain_list(3000, 700, 1100, 900, 1300);
+  start_list(first, 5000, base);
+  wait_until(base + 8 * 3000 + 500);
+  second = plain_list(2900, 600, 1000, 800, 500);
+  write_list(second);
+  base = ((time_ns() >> 32) + 1 << 32) - 1000;
+  arm_list(second, base, status);
+  expect_status(status, ARMED, 1'b1, "list across the carry not armed");
+  wait_until(base + 20 * 2900);
+endtask
+
+// A running list whose cycle ends cross the carry.
+task automatic test_halves_end();
+  int list;
+  longint unsigned base;
+  list = plain_list(3000, 700, 1100, 900, 1300);
+  start_list(list, 5000, base);
+  wait_until(base + 20 * 3000);
+endtask
+
 // A running list, then another armed at a base time inside its cycle.
 task automatic test_switchover();
   int first;
@@ -434,6 +460,8 @@ task automatic run_test(string name);
     "long_sum": test_long_sum();
     "exact_sum": test_exact_sum();
     "short": test_short();
+    "halves": test_halves();
+    "halves_end": test_halves_end();
     "zero": test_zero();
     "switchover": test_switchover();
     "hold_first": test_hold_first();
