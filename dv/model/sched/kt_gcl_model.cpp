@@ -248,16 +248,20 @@ std::vector<std::string> PinsChecker::check(const PinFrame& frame) {
     ++stats_.preemptable_frames;
     PinKind want = preempt_active_ ? PinKind::Start : PinKind::Express;
     if (head.kind != want) {
+      ++stats_.bad_framing;
       failures.push_back(std::string(name) + " started with " +
                          (head.kind == PinKind::Express ? "SMD-E" : "SMD-S") + ", expected " +
                          (want == PinKind::Express ? "SMD-E" : "SMD-S"));
     }
     if (cut) ++stats_.cut_frames;
-    if (cut && !preempt_active_)
+    if (cut && !preempt_active_) {
+      ++stats_.bad_framing;
       failures.push_back(std::string(name) + " was cut with preemption off");
+    }
   } else {
     ++stats_.express_frames;
     if (head.kind != PinKind::Express || cut) {
+      ++stats_.bad_framing;
       failures.push_back(std::string(name) + " of an express queue was not one SMD-E mPacket");
     }
   }
@@ -266,6 +270,7 @@ std::vector<std::string> PinsChecker::check(const PinFrame& frame) {
   PtpUnits start = head.first;
   PtpUnits end = start + wire_units(frame.stored_octets);
   if (!((model_.gates_at(start) >> frame.tclass) & 1u)) {
+    ++stats_.gate_closed;
     failures.push_back(std::string(name) + " started at " + format_ns(start) +
                        " ns with its gate closed");
   }
@@ -296,6 +301,7 @@ std::vector<std::string> PinsChecker::check(const PinFrame& frame) {
     auto text = [](uint64_t value) {
       return value == SCHED_NEVER ? std::string("never") : std::to_string(value);
     };
+    ++stats_.no_fit;
     failures.push_back(std::string(name) + " of " + std::to_string(frame.stored_octets) +
                        " octets does not fit (" + rule + "): start " + format_ns(start) + " E " +
                        format_ns(end) + " C " + text(close) + " W " + text(window) + " H " +
@@ -309,6 +315,7 @@ std::vector<std::string> PinsChecker::check(const PinFrame& frame) {
       PtpUnits after_last = mpacket.last + octet_units(1);
       const GclModel::Window* inside = model_.window_overlapping(mpacket.first, after_last);
       if (inside) {
+        ++stats_.in_window;
         failures.push_back(std::string(name) + ": preemptable mPacket " + format_ns(mpacket.first) +
                            " to " + format_ns(after_last) +
                            " ns overlaps the express window from " + std::to_string(inside->start) +

@@ -137,6 +137,10 @@ struct PinStats {
   uint64_t by_cut_rule = 0;  // fitted only by the cut before HOLD
   uint64_t preemptable_mpackets = 0;
   uint64_t failures = 0;
+  uint64_t bad_framing = 0;  // kind of mPacket against the marking and preemption
+  uint64_t gate_closed = 0;  // started with the gate of its class closed
+  uint64_t no_fit = 0;
+  uint64_t in_window = 0;           // preemptable mPackets overlapping a window
   double closest_window_ns = 1e30;  // preemptable octet end to the next window start
   double closest_close_ns = 1e30;   // frame end with IPG to the close of its class
 };

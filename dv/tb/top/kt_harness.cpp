@@ -39,6 +39,21 @@ std::pair<bool, uint64_t> second_beat(const T&, long) {
   return {false, 0};
 }
 
+// The schedule trace outputs, found at compile time like pps
+template <typename T>
+auto sched_trace(T& top, unsigned port, int)
+    -> decltype(get_bits(top.sched_gates, 0, 8) + get_bits(top.sched_hold, 0, 1),
+                std::pair<bool, SchedSample>()) {
+  SchedSample sample;
+  sample.gates = static_cast<uint8_t>(get_bits(top.sched_gates, 8 * port, 8));
+  sample.hold = get_bits(top.sched_hold, port, 1) != 0;
+  return {true, sample};
+}
+template <typename T>
+std::pair<bool, SchedSample> sched_trace(T&, unsigned, long) {
+  return {false, SchedSample()};
+}
+
 uint32_t time_offset(uint32_t address) { return address & 0xFFFCu; }
 bool in_time_window(uint32_t address) { return (address & 0xF0000u) == time_reg::WINDOW; }
 
@@ -97,6 +112,8 @@ Harness::Harness(const Options& options)
     side.pcap.open(options_.out_dir + "/port" + std::to_string(port) + ".pcap");
   }
   cpu_pcap_.open(options_.out_dir + "/cpu.pcap");
+  sched_samples_.resize(ports());
+  sched_trace_present_ = sched_trace(*top_, 0, 0).first;
 
   // Time window accesses reach the model at their handshake edge, and reads take the
   // model's value as their response comes
@@ -488,6 +505,16 @@ void Harness::core_after() {
   pps_level_ = pps.second;
   if (!core_sampled_high_) allow_unlocked(scheduler_.now_fs() + LOCK_TIME_NS * 1000 * 1000);
 
+  // Gates and HOLD of every port, one sample per change
+  for (unsigned port = 0; port < ports() && sched_trace_present_; ++port) {
+    SchedSample sample = sched_trace(*top_, port, 0).second;
+    sample.edge = edge;
+    std::vector<SchedSample>& samples = sched_samples_[port];
+    if (samples.empty() || samples.back().gates != sample.gates || samples.back().hold != sample.hold) {
+      samples.push_back(sample);
+    }
+  }
+
   if (!core_plan_.empty()) {
     bool was_reset = core_reset_;
     core_reset_ = core_plan_.front().asserted;
@@ -728,6 +755,35 @@ void Harness::frame_on_pins(unsigned port, const RxFrame& frame) {
     two_step_expected_.insert({{port, two_step->second}, check});
   }
   if (frame.fragments > 1) ++side.fragments_out;
+  if (record_pins_) {
+    PinFrameLog log;
+    log.id = id;
+    log.port = port;
+    log.express = frame.express;
+    log.octets = static_cast<unsigned>(frame.octets.size());
+    log.fragments = frame.fragments;
+    log.status = frame.status;
+    auto position_fs = [&side](uint64_t position) {
+      return side.out_word_fs.at(position / 8) + (position % 8) * OCTET_FS;
+    };
+    const auto& records = side.pins.mpackets();
+    size_t first = records.size();
+    for (size_t index = records.size(); index-- > 0;) {
+      const MpacketRecord& record = records[index];
+      if (record.start_word == frame.start_word &&
+          (record.smd == SmdKind::E || record.smd == SmdKind::S)) {
+        first = index;
+        break;
+      }
+    }
+    for (size_t index = first; index < records.size() && log.mpackets.size() < frame.fragments; ++index) {
+      const MpacketRecord& record = records[index];
+      bool continuation = record.smd == SmdKind::C && record.frame_count == records[first].frame_count;
+      if (index != first && !continuation) continue;
+      log.mpackets.push_back({record.smd, position_fs(record.start_position), position_fs(record.end_position)});
+    }
+    pin_log_.push_back(std::move(log));
+  }
   auto in = express_in_ps_.find(id);
   if (frame.status == RxStatus::Good && in != express_in_ps_.end()) {
     LatencyRecord record;

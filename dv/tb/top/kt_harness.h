@@ -157,6 +157,32 @@ struct EgressRecord {
   uint64_t end_fs = 0;    // /T/ of its last mPacket
 };
 
+// Gate states and scheduled HOLD of one port as a core edge left them, kept at each change
+struct SchedSample {
+  uint64_t edge = 0;
+  uint8_t gates = 0xFF;
+  bool hold = false;
+};
+
+// An mPacket on the transmit pins with the launch times of its /S/ and of the character
+// that ended it
+struct PinMpacketTimes {
+  SmdKind smd = SmdKind::E;
+  uint64_t first_fs = 0;
+  uint64_t last_fs = 0;
+};
+
+// A frame that the pin monitor decoded, with every mPacket that carried it
+struct PinFrameLog {
+  uint64_t id = 0;
+  unsigned port = 0;
+  bool express = true;
+  unsigned octets = 0;  // stored, FCS excluded
+  unsigned fragments = 1;
+  RxStatus status = RxStatus::Good;
+  std::vector<PinMpacketTimes> mpackets;
+};
+
 // The testbench: DUT, clocks, partners, AXI, the switch model and the scoreboard.
 class Harness {
  public:
@@ -271,6 +297,13 @@ class Harness {
   std::vector<EgressRecord>& egress_log() { return egress_log_; }
   void add_links(unsigned port);  // fault and repeater links on both directions
 
+  // SCHEDULE TRACE
+  bool sched_trace_present() const { return sched_trace_present_; }
+  const std::vector<SchedSample>& sched_samples(unsigned port) const { return sched_samples_.at(port); }
+  // Frames on the transmit pins with their mPacket times, kept while recording is on
+  void record_pins(bool enabled) { record_pins_ = enabled; }
+  std::vector<PinFrameLog>& pin_log() { return pin_log_; }
+
  private:
   void check_stop();
   void core_before();
@@ -342,6 +375,11 @@ class Harness {
   std::vector<uint64_t> matched_to_ = std::vector<uint64_t>(MAX_PORTS + 1, 0);
   std::vector<uint64_t> skipped_to_ = std::vector<uint64_t>(MAX_PORTS + 1, 0);
   uint64_t decisions_[16] = {};
+
+  bool sched_trace_present_ = false;
+  std::vector<std::vector<SchedSample>> sched_samples_;
+  bool record_pins_ = false;
+  std::vector<PinFrameLog> pin_log_;
 };
 
 }  // namespace kt

@@ -14,7 +14,8 @@ TOP_CASES := $(CURDIR)/dv/tests/cases
 TOP_PYTHON ?= /usr/bin/python3
 
 # Gate control lists, HOLD and gating
-TOP_GATE_TESTS :=
+TOP_GATE_TESTS := gate_target gate_target_af3 gate_target_nopreempt gate_target_nopreempt_af3 \
+	gate_switchover gate_armed_window gate_refuse_express gate_errors
 # Shapers and strict priority
 TOP_SHAPER_TESTS :=
 
@@ -29,7 +30,9 @@ TOP_TESTS := registers line_rate line_rate_preempt reassembly latency preempt_ed
 # Tests that fail on the current design, listed in the README's known issues. They still
 # run, and their failure is reported without failing the target.
 # time_rx_stamps: transmit domains whose clock is 100 ppm slow lock 50 to 64 us after a step
-TOP_KNOWN_FAIL := time_rx_stamps
+# gate tests: the gate lists are not built yet, so the scheduler window answers the gate
+# registers with an error and sched_gates stays tied open
+TOP_KNOWN_FAIL := time_rx_stamps $(TOP_GATE_TESTS)
 
 # More start states: every flop starts at random values drawn from the seed
 TOP_START_SEEDS := 2 3 4 5 6
@@ -65,7 +68,7 @@ $(TOP_BUILD)/$(1)/run/$(4).ok: $(TOP_BUILD)/$(1)/kt_tb
 		--out $(TOP_BUILD)/$(1)/run/$(4) $(3) > $(TOP_BUILD)/$(1)/run/$(4).log 2>&1 && \
 		dv/scripts/check_pcap.sh $(TOP_BUILD)/$(1)/run/$(4) >> $(TOP_BUILD)/$(1)/run/$(4).log 2>&1; \
 	then \
-		grep -E '^(line rate|express latency|reassembly|preemption corners|hold sweep|admission|link fault|bad repeater|smoke|cpu port|reset bursts|core reset bursts|receive clock loss|receive clock and core reset|short gaps|runt burst|cpu stream|thresholds|traps|verification|port registers|host registers|time )' \
+		grep -E '^(line rate|express latency|reassembly|preemption corners|hold sweep|gate |admission|link fault|bad repeater|smoke|cpu port|reset bursts|core reset bursts|receive clock loss|receive clock and core reset|short gaps|runt burst|cpu stream|thresholds|traps|verification|port registers|host registers|time )' \
 			$(TOP_BUILD)/$(1)/run/$(4).log || true; \
 		echo "PASS: top_$(1)_$(4)"; touch $$@; \
 	else \
