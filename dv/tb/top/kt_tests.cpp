@@ -2944,7 +2944,7 @@ bool test_host_registers(Harness& h) {
     h.write(host + offset, 0xFFFFFFFFu);
     expect_value(h, "CPU counter at 0x" + std::to_string(offset), h.read64(host + offset), 0);
   }
-  const uint32_t undecoded[] = {0x0018, 0x001C, 0x0030, 0x00FC, 0x0130, 0xFFFC};
+  const uint32_t undecoded[] = {0x0018, 0x001C, 0x0040, 0x00FC, 0x0130, 0xFFFC};
   for (uint32_t offset : undecoded) {
     unsigned response = 0;
     char where[40];
