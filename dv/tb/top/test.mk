@@ -17,7 +17,7 @@ TOP_PYTHON ?= /usr/bin/python3
 TOP_GATE_TESTS := gate_target gate_target_af3 gate_target_nopreempt gate_target_nopreempt_af3 \
 	gate_switchover gate_armed_window gate_refuse_express gate_errors
 # Shapers and strict priority
-TOP_SHAPER_TESTS :=
+TOP_SHAPER_TESTS := shaper_rates shaper_rv2_5 strict_two_classes timed_apply
 
 # Tests of the default build that CI runs
 TOP_TESTS := registers line_rate line_rate_preempt reassembly latency preempt_edges \
@@ -32,7 +32,12 @@ TOP_TESTS := registers line_rate line_rate_preempt reassembly latency preempt_ed
 # time_rx_stamps: transmit domains whose clock is 100 ppm slow lock 50 to 64 us after a step
 # gate tests: the gate lists are not built yet, so the scheduler window answers the gate
 # registers with an error and sched_gates stays tied open
-TOP_KNOWN_FAIL := time_rx_stamps $(TOP_GATE_TESTS)
+# shaper_rates, shaper_rv2_5, timed_apply, gcl_depth: the shapers are not built and the gate
+# lists are not wired into the scheduler, so their registers answer with an error
+# strict_two_classes: without commit at start a class-1 frame is picked between every two
+# class-3 frames (RV2-3)
+TOP_KNOWN_FAIL := time_rx_stamps $(TOP_GATE_TESTS) shaper_rates shaper_rv2_5 strict_two_classes \
+	timed_apply gcl_depth
 
 # More start states: every flop starts at random values drawn from the seed
 TOP_START_SEEDS := 2 3 4 5 6
@@ -68,7 +73,7 @@ $(TOP_BUILD)/$(1)/run/$(4).ok: $(TOP_BUILD)/$(1)/kt_tb
 		--out $(TOP_BUILD)/$(1)/run/$(4) $(3) > $(TOP_BUILD)/$(1)/run/$(4).log 2>&1 && \
 		dv/scripts/check_pcap.sh $(TOP_BUILD)/$(1)/run/$(4) >> $(TOP_BUILD)/$(1)/run/$(4).log 2>&1; \
 	then \
-		grep -E '^(line rate|express latency|reassembly|preemption corners|hold sweep|gate |admission|link fault|bad repeater|smoke|cpu port|reset bursts|core reset bursts|receive clock loss|receive clock and core reset|short gaps|runt burst|cpu stream|thresholds|traps|verification|port registers|host registers|time )' \
+		grep -E '^(line rate|express latency|reassembly|preemption corners|hold sweep|gate |shaper |strict two|timed apply|admission|link fault|bad repeater|smoke|cpu port|reset bursts|core reset bursts|receive clock loss|receive clock and core reset|short gaps|runt burst|cpu stream|thresholds|traps|verification|port registers|host registers|time )' \
 			$(TOP_BUILD)/$(1)/run/$(4).log || true; \
 		echo "PASS: top_$(1)_$(4)"; touch $$@; \
 	else \
@@ -146,7 +151,7 @@ TEST_TARGETS += test-gcl_model
 
 # GATE LIST DEPTHS
 # Outside CI: gcl_depth runs a list of every entry at 16, 64 and 256 entries, the last on
-# the 2-port build of the default depth.
+# the 2-port build of the default depth. CI runs the 16-entry build.
 TOP_GCL_DEPTHS := 16 64
 
 define top_gcl_build
@@ -173,3 +178,5 @@ TOP_GCL_RUNS := $(foreach depth,$(TOP_GCL_DEPTHS),$(TOP_BUILD)/p2_gcl$(depth)/ru
 .PHONY: test-top-gcl-sweep test-top-gcl16
 $(eval $(call top_check,test-top-gcl-sweep,$(TOP_GCL_RUNS)))
 $(eval $(call top_check,test-top-gcl16,$(TOP_BUILD)/p2_gcl16/run/gcl_depth.ok))
+
+TEST_TARGETS += test-top-gcl16
