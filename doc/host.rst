@@ -152,27 +152,30 @@ Timed apply
 ~~~~~~~~~~~
 
 An arming write copies ``APPLY_TIME`` into the armed registers, with its seconds less one
-beside them. The time bus gives ``now = T(n-2)`` after edge ``n``, so the check predicts
-the time ahead from ``now`` and the measured increment. The increment is the difference
-of the low 40 bits (8 bits of nanoseconds and the fraction) of consecutive values of
-``now``. That difference is right across a second, because 10^9 is a multiple of 2^8.
-The difference that holds a step is not taken, so the last increment is kept.
+beside them. The time bus gives ``now = T(n-2)`` after edge ``n``, and the host registers
+it once more before any arithmetic, because the bus comes across the chip from the time
+unit. The check therefore predicts the time ahead from the registered time and the
+measured increment. The increment is the difference of the low 40 bits (8 bits of
+nanoseconds and the fraction) of consecutive registered times. That difference is right
+across a second, because 10^9 is a multiple of 2^8. The difference that holds a step is
+not taken, so the last increment is kept. Five times the increment is kept in a register
+of its own.
 
 The check has two stages, to keep the 62-bit add and the 31-bit compare in separate
 cycles at 360 MHz.
 
-* The first stage adds four increments to the nanoseconds and fraction of ``now`` without
-  normalizing, and compares the seconds of ``now`` with the armed seconds and with the
+* The first stage adds five increments to the nanoseconds and fraction of the registered
+  time without normalizing, and compares its seconds with the armed seconds and with the
   armed seconds less one. It registers the integer part of the sum, whether the seconds
   are past, and the target in nanoseconds, which is the armed nanoseconds, plus 10^9 when
-  ``now`` is in the second before.
+  the registered time is in the second before.
 * The second stage finds the time reached when the seconds are past, or when they are
   equal or one less and the registered sum is at least the target.
 
-A check that sees ``now = T(m-2)`` loads ``apply`` at edge ``m+2`` and predicts
-``T(m+2) = T(m-2) + 4 x increment``. So the pulse follows the first edge ``n`` with
-``T(n) >= APPLY_TIME``, exactly, while the increment is steady and no step falls within
-the four edges before ``n``. The first check after an arming decides the pulse of edge
+A check whose first stage sees ``T(m-3)`` after edge ``m`` loads ``apply`` at edge
+``m+2`` and predicts ``T(m+2) = T(m-3) + 5 x increment``. So the pulse follows the first
+edge ``n`` with ``T(n) >= APPLY_TIME``, exactly, while the increment is steady and no step
+falls within the five edges before ``n``. The first check after an arming decides the pulse of edge
 ``W+3``, where ``W`` is the handshake edge of the arming write. If it finds the time
 reached, the arming is refused and ``ERR_PAST`` is set. Later checks fire the pulse. The
 timed pulse and a write of ``CFG_APPLY`` bit 0 load the same ``apply`` flop, so when they
@@ -281,7 +284,7 @@ Requests that meet
 * An arming or a cancel in the cycle that an armed apply would fire. The armed apply is
   replaced or cancelled and gives no pulse. Bits 1 and 2 in one write leave nothing armed.
 * A step of the PTP time while armed. The apply stays armed and fires when the stepped
-  time reaches it, or four edges after the step if the step went past it.
+  time reaches it, or five edges after the step if the step went past it.
 * A late ack from a unit that timed out, while the host is idle, during an access to
   another window, or in the request cycle or the wait of the next access to the same
   window. It is discarded and counted in every case, and the next access gets its own
@@ -404,7 +407,7 @@ driver gives each frame's first cell with noise on later cells, so the expected 
        are the same edge, which must happen in at least one trial
    * - ``timed_step``
      - Steps forward and back while armed leave the apply armed, and it fires within one
-       cycle of the stepped time's reach edge. A step past the time fires within four
+       cycle of the stepped time's reach edge. A step past the time fires within five
        cycles of the step
 
 In the timed tests the testbench keeps its own PTP clock, adds its increment at every edge
@@ -413,7 +416,7 @@ with the carry and rollover of ``doc/time.rst``, drives ``now`` two edges late a
 of a time is taken from that record. ``make test-host`` passes all 13 tests. All 24 timed
 pulses of ``timed_apply``, ``timed_past`` and ``timed_rearm`` follow the reach edge
 itself, as do the two of ``timed_step`` that do not step past the time. The step past the
-time fires 4 cycles after the step, as the rule above gives. The sweep of ``timed_past``
+time fires 5 cycles after the step, as the rule above gives. The sweep of ``timed_past``
 had 30 armings refused and 11 fired.
 
 The cell interface allows ``done`` in consecutive cycles, because the buffer manager
@@ -426,7 +429,7 @@ unit has 12,356 cells, 3,944 of them flops, and meets the 2,778 ps clock with 13
 spare by the synthesis estimate. The longest path is the reset fanout to the entry queue.
 These figures were taken before the second metadata beat, the wider cell slots, the
 time window and the timed apply were added, and have not been measured again. The timed
-apply adds 351 flops by count of its registers. The unit's layout on the
+apply adds 506 flops by count of its registers. The unit's layout on the
 current RTL meets both corners (``make pnr-kt_host``, ``doc/layout.rst``).
 
 Limits
@@ -437,8 +440,8 @@ Limits
   that comes before any cell of its frame still pulses ``done``.
 * The CPU can tell an aborted frame from a good one only by its length, because the
   stream has no error sideband.
-* The timed apply predicts four increments ahead. A step back that lands within those
-  four edges before the armed time can fire the apply early, and a change of the
-  increment shifts the prediction by four times the change for the next five edges.
+* The timed apply predicts five increments ahead. A step back that lands within those
+  five edges before the armed time can fire the apply early, and a change of the
+  increment shifts the prediction by five times the change for the next seven edges.
   Software should not step the time or change the increment within a few cycles of an
   armed time.

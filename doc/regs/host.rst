@@ -196,7 +196,7 @@ for the next apply. Arming again while armed replaces the armed time. With ``W``
 edge at which the arming write's handshake completes, a time already reached at edge
 ``W+3`` is refused and sets ``ERR_PAST``, and any later time is armed. A step of the PTP
 time does not cancel an armed apply, which then fires when the stepped time reaches it.
-If the step itself takes the time past ``APPLY_TIME``, the pulse follows edge ``s+4``,
+If the step itself takes the time past ``APPLY_TIME``, the pulse follows edge ``s+5``,
 where ``s`` is the edge of the step. A write of bit 0 and a timed apply in one cycle give
 one pulse.
 

@@ -91,8 +91,7 @@ module kt_host_regs
   // Timed apply
   localparam int unsigned SEC_HI_W = SEC_W - 32;
   localparam int unsigned INC_W = INC_NS_W + FRAC_W;  // measured increment, ns and fraction
-  localparam int unsigned LEAD_SHIFT = 2;  // predict 2^LEAD_SHIFT increments ahead
-  localparam int unsigned LEAD_W = INC_W + LEAD_SHIFT;
+  localparam int unsigned LEAD_W = INC_W + 3;  // five increments
   localparam int unsigned TARGET_W = NS_W + 1;  // up to two seconds of nanoseconds
 
   // Counters
@@ -106,65 +105,67 @@ module kt_host_regs
   } counter_e;
   localparam int unsigned NUM_COUNTERS = 6;
 
-  logic [NUM_COUNTERS-1:0]            counter_count;
-  logic [NUM_COUNTERS-1:0][LEN_W-1:0] counter_step;
-  logic [NUM_COUNTERS-1:0][     63:0] counter_value;
-  logic [NUM_COUNTERS-1:0]            counter_carry;
-  logic [NUM_COUNTERS-1:0][     31:0] high_latch_q;
+  logic      [NUM_COUNTERS-1:0]            counter_count;
+  logic      [NUM_COUNTERS-1:0][LEN_W-1:0] counter_step;
+  logic      [NUM_COUNTERS-1:0][     63:0] counter_value;
+  logic      [NUM_COUNTERS-1:0]            counter_carry;
+  logic      [NUM_COUNTERS-1:0][     31:0] high_latch_q;
 
-  logic                               pending_q;
-  logic                               access;
-  logic                               write;
-  logic [            31:0]            strobe_mask;
-  logic                               hit;
-  logic [            31:0]            read_value;
-  logic                               counter_hit;
-  logic [             2:0]            counter_index;
-  logic                               counter_high;
-  logic                               ack_q;
-  logic                               err_q;
-  logic [            31:0]            rdata_q;
-  logic                               ack_tag_q;
-  logic                               apply_q;
-  logic [            31:0]            late_count_q;
+  logic                                    pending_q;
+  logic                                    access;
+  logic                                    write;
+  logic      [            31:0]            strobe_mask;
+  logic                                    hit;
+  logic      [            31:0]            read_value;
+  logic                                    counter_hit;
+  logic      [             2:0]            counter_index;
+  logic                                    counter_high;
+  logic                                    ack_q;
+  logic                                    err_q;
+  logic      [            31:0]            rdata_q;
+  logic                                    ack_tag_q;
+  logic                                    apply_q;
+  logic      [            31:0]            late_count_q;
 
-  logic [       IRQ_W-1:0]            irq_status_q;
-  logic [       IRQ_W-1:0]            irq_enable_q;
-  logic [  PORT_IRQ_W-1:0]            port_status_q;
-  logic [  PORT_IRQ_W-1:0]            port_enable_q;
-  logic [       IRQ_W-1:0]            irq_set;
-  logic [       IRQ_W-1:0]            irq_clear;
-  logic [  PORT_IRQ_W-1:0]            port_set;
-  logic [  PORT_IRQ_W-1:0]            port_clear;
-  logic                               irq_q;
-  logic                               irq_next;
-  logic                               init_done_q;
+  logic      [       IRQ_W-1:0]            irq_status_q;
+  logic      [       IRQ_W-1:0]            irq_enable_q;
+  logic      [  PORT_IRQ_W-1:0]            port_status_q;
+  logic      [  PORT_IRQ_W-1:0]            port_enable_q;
+  logic      [       IRQ_W-1:0]            irq_set;
+  logic      [       IRQ_W-1:0]            irq_clear;
+  logic      [  PORT_IRQ_W-1:0]            port_set;
+  logic      [  PORT_IRQ_W-1:0]            port_clear;
+  logic                                    irq_q;
+  logic                                    irq_next;
+  logic                                    init_done_q;
 
-  logic                               apply_write;
-  logic                               arm_write;
-  logic                               cancel_write;
-  logic                               apply_now;
-  logic [        NS_W-1:0]            apply_ns_q;
-  logic [       SEC_W-1:0]            apply_sec_q;
-  logic                               armed_q;
-  logic                               first_check_q;
-  logic                               err_past_q;
-  logic [       SEC_W-1:0]            armed_sec_q;
-  logic [       SEC_W-1:0]            armed_sec_before_q;
-  logic [        NS_W-1:0]            armed_ns_q;
-  logic [       INC_W-1:0]            now_low_q;
-  logic [       INC_W-1:0]            increment_q;
-  logic [      LEAD_W-1:0]            lead;
-  logic [   NS_W+FRAC_W:0]            lead_sum;
-  logic [    TARGET_W-1:0]            lead_ns_q;
-  logic [    TARGET_W-1:0]            target_q;
-  logic                               sec_after_q;
-  logic                               sec_near_q;
-  logic                               check_valid_q;
-  logic                               decide;
-  logic                               reached;
-  logic                               timed_fire;
-  logic                               timed_refuse;
+  logic                                    apply_write;
+  logic                                    arm_write;
+  logic                                    cancel_write;
+  logic                                    apply_now;
+  logic      [        NS_W-1:0]            apply_ns_q;
+  logic      [       SEC_W-1:0]            apply_sec_q;
+  logic                                    armed_q;
+  logic                                    first_check_q;
+  logic                                    err_past_q;
+  logic      [       SEC_W-1:0]            armed_sec_q;
+  logic      [       SEC_W-1:0]            armed_sec_before_q;
+  logic      [        NS_W-1:0]            armed_ns_q;
+  logic      [       INC_W-1:0]            now_low_q;
+  logic      [       INC_W-1:0]            increment_q;
+  ptp_time_t                               now_q;
+  logic                                    step_q;
+  logic      [      LEAD_W-1:0]            lead_q;
+  logic      [   NS_W+FRAC_W:0]            lead_sum;
+  logic      [    TARGET_W-1:0]            lead_ns_q;
+  logic      [    TARGET_W-1:0]            target_q;
+  logic                                    sec_after_q;
+  logic                                    sec_near_q;
+  logic                                    check_valid_q;
+  logic                                    decide;
+  logic                                    reached;
+  logic                                    timed_fire;
+  logic                                    timed_refuse;
 
   // COUNTERS
   assign counter_count[CNT_CPU_RX_FRAMES] = to_cpu_frame;
@@ -363,31 +364,45 @@ module kt_host_regs
     end
   end
 
+  // TIME INPUT
+  // The time bus comes across the chip from the time unit, so it is registered before any
+  // arithmetic.
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      now_q  <= '0;
+      step_q <= 1'b0;
+    end else begin
+      now_q  <= time_now;
+      step_q <= time_step;
+    end
+  end
+
   // MEASURED INCREMENT
-  // The low 40 bits of the time bus step by the increment even across a second, because
-  // 10^9 is a multiple of 2^8. The difference that holds a step is not taken.
+  // The low 40 bits of the time step by the increment even across a second, because 10^9
+  // is a multiple of 2^8. The difference that holds a step is not taken.
   always_ff @(posedge core_clk) begin
     if (!core_rst_n) begin
       now_low_q <= '0;
-    end else if (now_low_q != {time_now.ns[INC_NS_W-1:0], time_now.frac}) begin
-      now_low_q <= {time_now.ns[INC_NS_W-1:0], time_now.frac};
+    end else if (now_low_q != {now_q.ns[INC_NS_W-1:0], now_q.frac}) begin
+      now_low_q <= {now_q.ns[INC_NS_W-1:0], now_q.frac};
     end
   end
 
   always_ff @(posedge core_clk) begin
     if (!core_rst_n) begin
       increment_q <= '0;
-    end else if (!time_step) begin
-      increment_q <= {time_now.ns[INC_NS_W-1:0], time_now.frac} - now_low_q;
+      lead_q      <= '0;
+    end else if (!step_q) begin
+      increment_q <= {now_q.ns[INC_NS_W-1:0], now_q.frac} - now_low_q;
+      lead_q      <= {increment_q, 2'b00} + LEAD_W'(increment_q);
     end
   end
 
   // REACH CHECK, FIRST STAGE
-  // The time bus is two cycles late and the check takes two more, so the check predicts the
-  // time four increments ahead of time_now. The sum is left unnormalized and compared with
-  // the apply time's nanoseconds, plus 10^9 when the apply time is in the next second.
-  assign lead = {increment_q, LEAD_SHIFT'(0)};
-  assign lead_sum = {1'b0, time_now.ns, time_now.frac} + (NS_W + FRAC_W + 1)'(lead);
+  // now_q is three cycles late and the check takes two more, so the check predicts the time
+  // five increments ahead of now_q. The sum is left unnormalized and compared with the apply
+  // time's nanoseconds, plus 10^9 when the apply time is in the next second.
+  assign lead_sum = {1'b0, now_q.ns, now_q.frac} + (NS_W + FRAC_W + 1)'(lead_q);
 
   // The fraction of the sum only carries into the nanoseconds.
   logic unused_fraction;
@@ -401,10 +416,10 @@ module kt_host_regs
       sec_near_q  <= 1'b0;
     end else if (armed_q) begin
       lead_ns_q <= lead_sum[NS_W+FRAC_W:FRAC_W];
-      target_q    <= (time_now.sec == armed_sec_q) ? TARGET_W'(armed_ns_q)
+      target_q    <= (now_q.sec == armed_sec_q) ? TARGET_W'(armed_ns_q)
           : TARGET_W'(armed_ns_q) + TARGET_W'(NS_PER_SEC);
-      sec_after_q <= time_now.sec > armed_sec_q;
-      sec_near_q <= time_now.sec == armed_sec_q || time_now.sec == armed_sec_before_q;
+      sec_after_q <= now_q.sec > armed_sec_q;
+      sec_near_q <= now_q.sec == armed_sec_q || now_q.sec == armed_sec_before_q;
     end
   end
 

@@ -1525,7 +1525,7 @@ module kt_host_tb #(
     start  = cycle;
     arm(target);
     jump(61, 0);
-    expect_timed_pulse(start, target, "step past the time", 4);
+    expect_timed_pulse(start, target, "step past the time", 5);
     expect_status(0, "after a step past the time");
     report_edges();
   endtask
