@@ -228,7 +228,11 @@ The gate of the class must also be open at that cycle. Once a frame has started,
 remainder of a cut frame resumes after RELEASE whatever the gates, because gates govern
 only the start of a frame. The CPU stream and the queues of a port that is down are not
 gated and always fit. The scheduler computes both checks from registered values up to
-three cycles old, and adds three core cycles to ``E`` to cover them.
+three cycles old, and adds three core cycles (9 ns) to ``E`` to cover them.
+
+``start_ok`` of a stream is registered every cycle for the stream's picked queue. It is set
+when the gate of the class is open, the start check passes and the class's shaper allows
+it, and it is also set when the stream has no picked frame or the port is down.
 
 Commit at start
 ---------------
@@ -334,9 +338,10 @@ stream, the other stream of the port has no frame of that class out, its gate is
 its head frame fits, and its shaper allows it. A pick reaches the buffer manager two cycles
 after the ``stream_want`` and ``queue_nonempty`` it was made from. The buffer manager
 shows the effect of a pick on ``stream_want`` and of a start on ``queue_nonempty`` and
-``queue_head_len`` one cycle later. Stage B therefore holds back a candidate for a stream
-picked in either of the last two cycles and for a queue whose frame started in either of
-the last two cycles.
+``queue_head_len`` one cycle later, and the fit checks take two more cycles to follow a new
+head. Stage B therefore holds back a candidate for a stream or queue picked in either of
+the last two cycles, and for a queue whose frame started in the last four cycles. It also
+holds back a candidate whose gate has closed since stage A.
 
 Marking changes
 ---------------
@@ -397,3 +402,53 @@ stream while the other stream of its port has a frame of that class out, that no
 ``frame_done`` or ``frame_refused`` comes for a stream with no frame out, that each pick
 of a gated queue is for an open gate, and that a register ack follows a request. It keeps
 per-stream lists of its own, apart from the design's.
+
+Unit testbench
+--------------
+
+``make test-sched`` runs ``kt_egress_sched`` alone at two ports and 16 list entries
+(``dv/tb/sched``). The testbench holds a model of the buffer manager side (queues with head
+lengths, ``stream_want``, starts one cycle after the transmit side's decision, refusals
+two cycles after it, dones at the end of the frame) and of each port's transmit side (one
+wire without cuts, ``wait_octets``, the sent reports, and a start or a refusal from
+``start_ok`` once a picked frame has been fetched). Lists and shapers are programmed
+through the register bus.
+
+A cycle model in the testbench checks, in every cycle:
+
+* the fit verdicts of every queue, from the close times, window start and HOLD time of the
+  port's list of two cycles before, recomputed with exact arithmetic,
+* ``start_ok`` of every stream,
+* the class of every pick against the highest eligible class that stage A had, that the
+  gate is open at stage B, and that the frame handed over fits,
+* both credits of every port against a model of the shaper rules, and ``CREDIT`` reads,
+* the gates of every port against the list as programmed, one cycle either way.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Result
+   * - ``registers``
+     - Error answers, read back of shaper and entry registers, an arming in the past
+     - 2,265 checks, no error
+   * - ``gates``
+     - Lists with express windows on both ports, preemption active on one, random traffic,
+       the reported wait zero in some periods
+     - 3,271,316 checks, 584 starts, 37 refusals each picked again, no error
+   * - ``refuse``
+     - A list that closes classes 4 to 7 for 300 ns of every 2 us, the reported wait zero
+     - 1,703,592 checks, 245 starts, 7 refusals each picked again, no error
+   * - ``rv2_3``
+     - RV2-3: classes 2 and 3 of one pMAC stream backlogged with two-cell frames
+     - 571 starts, class 2 never picked while class 3 held a frame
+   * - ``shaper``
+     - RV2-5 on one port (1 Gb/s, 1,000 octets every 10 us) with a second shaper on the
+       same class, a 0.5 Gb/s shaper under random traffic and a list on the other port
+     - 5,541,333 checks, credit 0 before each RV2-5 frame, each RV2-5 frame picked at
+       most 3 cycles after it arrived, no error
+
+The target took 22 seconds with its build on two cores. The transmit model starts one
+frame at a time per port, so cut frames, resumes after RELEASE and ports that go down are
+not exercised here.

@@ -20,7 +20,7 @@ COV_FLAGS := $(COV_VERILATE_FLAGS) $(COV_DIR)/kt_cov.vlt --coverage-line --cover
 # C++ harnesses own their context, so a bound final block writes their counts
 COV_HOOK := $(COV_DIR)/kt_cov_dump.sv $(CURDIR)/$(COV_DIR)/kt_cov_dump.cpp
 COV_TARGET ?= 90
-COV_SUITES := top rx_mm tx_mm fdb classifier bm time time_local
+COV_SUITES := top rx_mm tx_mm fdb classifier bm time time_local sched
 
 # COVER MODULES
 COV_COVER_RX_MM := $(COV_DIR)/kt_cover_rx_mm.sv
@@ -209,6 +209,28 @@ endef
 $(foreach test,$(TIME_TB_TESTS),$(eval $(call cov_time_run,$(test))))
 
 coverage-time: $(addprefix $(COV_TIME_DIR)/run/,$(addsuffix .status,$(TIME_TB_TESTS)))
+
+# Egress scheduler bench with its gate lists, shapers and fit checks
+COV_SCHED_DIR := $(COV_BUILD)/sched
+$(COV_SCHED_DIR)/Vkt_sched_tb: rtl/sched/kt_egress_sched.f $(wildcard rtl/sched/*.sv) \
+		$(SCHED_TB_SOURCES) dv/tb/sched/kt_sched_tb_tests.svh $(COV_DIR)/kt_cov.vlt
+	@mkdir -p $(COV_SCHED_DIR)
+	$(VERILATOR) $(COV_FLAGS) --binary --top-module kt_sched_tb -Mdir $(COV_SCHED_DIR) \
+		+incdir+dv/tb/sched $(SCHED_TB_RTL) $(SCHED_TB_CHK) $(SCHED_TB_SOURCES) \
+		> $(COV_SCHED_DIR)/build.log 2>&1 && echo "cov_sched_build: $$SECONDS s" || \
+		{ grep -m 30 -E 'Error|error' $(COV_SCHED_DIR)/build.log; echo "FAIL: cov_sched_build"; exit 1; }
+
+define cov_sched_run
+$(COV_SCHED_DIR)/run/$(1).status: $(COV_SCHED_DIR)/Vkt_sched_tb
+	@mkdir -p $(COV_SCHED_DIR)/run
+	@rm -f $(COV_SCHED_DIR)/run/$(1).dat $(COV_DAT)/sched__$(1).dat
+	$(call cov_keep,sched,$(1),$(COV_SCHED_DIR)/Vkt_sched_tb +test=$(1) +seed=1 \
+		+verilator+coverage+file+$(COV_SCHED_DIR)/run/$(1).dat \
+		> $(COV_SCHED_DIR)/run/$(1).log 2>&1 && grep -q '^TEST PASSED' $(COV_SCHED_DIR)/run/$(1).log,$(SCHED_TB_KNOWN_FAIL))
+endef
+$(foreach test,$(SCHED_TB_TESTS),$(eval $(call cov_sched_run,$(test))))
+
+coverage-sched: $(addprefix $(COV_SCHED_DIR)/run/,$(addsuffix .status,$(SCHED_TB_TESTS)))
 
 # Buffer manager bench at 4,096 cells, so the buffer manager is measured at two sizes.
 # The bench runs its tests from one initial block, which becomes a single generated

@@ -51,9 +51,8 @@ FORMAL_SIM_FILES_eg_queues := rtl/common/kt_pkg.sv rtl/common/kt_ram_1r1w.sv \
 	rtl/bm/kt_bm_eg_desc_free.sv rtl/bm/kt_bm_eg_queues.sv rtl/bm/kt_bm_eg_queues_chk.sv
 FORMAL_SIM_FILES_eg_refcount := rtl/common/kt_pkg.sv rtl/common/kt_ram_1r1w.sv \
 	rtl/bm/kt_bm_eg_refcount.sv rtl/bm/kt_bm_eg_refcount_chk.sv
-FORMAL_SIM_FILES_egress_sched := rtl/common/kt_pkg.sv rtl/common/kt_sched_if.sv \
-	rtl/common/kt_mm_if.sv rtl/common/kt_reg_if.sv rtl/sched/kt_egress_sched_frames.sv \
-	rtl/sched/kt_egress_sched_regs.sv rtl/sched/kt_egress_sched.sv rtl/sched/kt_egress_sched_chk.sv
+FORMAL_SIM_FILES_egress_sched = $(shell cat rtl/sched/kt_egress_sched.f) \
+	rtl/sched/kt_egress_sched_chk.sv
 FORMAL_SIM_FILES_classifier = $(shell cat rtl/classifier/kt_classifier.f) \
 	rtl/classifier/kt_classifier_chk.sv
 

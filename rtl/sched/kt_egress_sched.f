@@ -10,4 +10,6 @@ rtl/sched/kt_egress_sched_clock.sv
 rtl/sched/kt_egress_sched_lookahead.sv
 rtl/sched/kt_egress_sched_walker.sv
 rtl/sched/kt_egress_sched_gcl.sv
+rtl/sched/kt_egress_sched_cbs.sv
+rtl/sched/kt_egress_sched_fit.sv
 rtl/sched/kt_egress_sched.sv

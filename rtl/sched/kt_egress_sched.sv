@@ -1,13 +1,16 @@
-// Egress scheduler: strict-priority queue selection per stream and MM_CTL HOLD per port.
+// Egress scheduler: gated, shaped and length-aware queue selection per stream, and HOLD per port.
 module kt_egress_sched #(
-    parameter int unsigned NUM_PORTS = 6
+    parameter int unsigned NUM_PORTS = 6,
+    parameter int unsigned GCL_DEPTH = 256
 ) (
-    input logic                             core_clk,
-    input logic                             core_rst_n,
-          kt_sched_if.sched                 sched,
-          kt_mm_if.sched                    mm        [NUM_PORTS],
-          kt_reg_if.unit                    regs,
-    input logic             [NUM_PORTS-1:0] port_up
+    input  logic                                                      core_clk,
+    input  logic                                                      core_rst_n,
+           kt_sched_if.sched                                          sched,
+           kt_mm_if.sched                                             mm         [NUM_PORTS],
+           kt_reg_if.unit                                             regs,
+           kt_time_if.snk                                             time_bus,
+    input  logic             [NUM_PORTS-1:0]                          port_up,
+    output logic             [NUM_PORTS-1:0][kt_pkg::NUM_CLASSES-1:0] gate_states
 );
 
   import kt_pkg::*;
@@ -17,17 +20,39 @@ module kt_egress_sched #(
   localparam int unsigned CPU_STREAM = 2 * NUM_PORTS;
   localparam int unsigned STREAM_W = $clog2(NUM_STREAMS);
   localparam int unsigned FRAMES_DEPTH = 8;
+  localparam int unsigned START_HISTORY = 3;  // cycles before the present one
 
   logic    [  NUM_PORTS-1:0][NUM_CLASSES-1:0] preemptable;
   logic    [  NUM_PORTS-1:0]                  hold;
   logic    [NUM_STREAMS-1:0][NUM_CLASSES-1:0] stream_pending;
   logic    [NUM_STREAMS-1:0]                  stream_full;
   logic    [ NUM_QUEUES-1:0]                  queue_waiting;
-  tclass_t                                    picked_class_q          [NUM_STREAMS];
+  logic    [NUM_STREAMS-1:0]                  picked_q;  // picked and not started
+  tclass_t                                    picked_class_q                      [  NUM_STREAMS];
   logic    [    NUM_PORTS:0][NUM_CLASSES-1:0] started;  // port, class
-  logic    [    NUM_PORTS:0][NUM_CLASSES-1:0] started_q;
+  logic    [    NUM_PORTS:0][NUM_CLASSES-1:0] started_q                           [START_HISTORY];
+  logic    [  NUM_PORTS-1:0]                  scheduled_hold;
+  logic    [  NUM_PORTS-1:0][NUM_CLASSES-1:0] fits;
+  logic    [  NUM_PORTS-1:0][NUM_CLASSES-1:0] fits_at_start;
+  logic    [  NUM_PORTS-1:0][NUM_CLASSES-1:0] shaper_ok;
 
   // REGISTERS
+  logic                                       sub_we;
+  logic    [            3:0]                  sub_word;
+  logic    [           31:0]                  sub_wdata;
+  logic    [            3:0]                  sub_wstrb;
+  logic    [  NUM_PORTS-1:0]                  gcl_req;
+  logic    [  NUM_PORTS-1:0]                  gcl_ack;
+  logic    [  NUM_PORTS-1:0]                  gcl_err;
+  logic    [  NUM_PORTS-1:0][           31:0] gcl_rdata;
+  logic    [  NUM_PORTS-1:0]                  cbs_req;
+  logic    [  NUM_PORTS-1:0]                  cbs_ack;
+  logic    [  NUM_PORTS-1:0]                  cbs_err;
+  logic    [  NUM_PORTS-1:0][           31:0] cbs_rdata;
+  logic    [  NUM_PORTS-1:0]                  error_event;
+  logic    [  NUM_PORTS-1:0]                  switch_event;
+  logic    [  NUM_PORTS-1:0]                  running;
+
   kt_egress_sched_regs #(
       .NUM_PORTS(NUM_PORTS)
   ) u_regs (
@@ -39,12 +64,145 @@ module kt_egress_sched #(
       .queue_nonempty(sched.queue_nonempty),
       .queue_head_len(sched.queue_head_len),
       .queue_waiting (queue_waiting),
-      .port_up       (port_up)
+      .port_up       (port_up),
+      .sub_we        (sub_we),
+      .sub_word      (sub_word),
+      .sub_wdata     (sub_wdata),
+      .sub_wstrb     (sub_wstrb),
+      .gcl_req       (gcl_req),
+      .gcl_ack       (gcl_ack),
+      .gcl_err       (gcl_err),
+      .gcl_rdata     (gcl_rdata),
+      .cbs_req       (cbs_req),
+      .cbs_ack       (cbs_ack),
+      .cbs_err       (cbs_err),
+      .cbs_rdata     (cbs_rdata),
+      .error_event   (error_event),
+      .switch_event  (switch_event)
   );
 
-  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_hold
-    assign mm[port].hold = hold[port];
-    assign mm[port].start_ok = 2'b11;
+  // SCHEDULE TIME
+  sched_time_t now_ns;
+  logic        time_step;
+
+  kt_egress_sched_clock u_clock (
+      .clk     (core_clk),
+      .rst_n   (core_rst_n),
+      .time_bus(time_bus),
+      .now_ns  (now_ns),
+      .step    (time_step)
+  );
+
+  // PER PORT: GATE LIST, SHAPERS, FIT CHECKS
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+    sched_time_t                              close_time    [NUM_CLASSES];
+    sched_time_t                              window_start;
+    sched_time_t                              hold_time;
+    logic        [NUM_CLASSES-1:0]            head_nonempty;
+    logic        [NUM_CLASSES-1:0][LEN_W-1:0] head_len;
+
+    kt_egress_sched_gcl #(
+        .GCL_DEPTH(GCL_DEPTH)
+    ) u_gcl (
+        .clk         (core_clk),
+        .rst_n       (core_rst_n),
+        .now_ns      (now_ns),
+        .step        (time_step),
+        .apply       (regs.apply),
+        .req         (gcl_req[port]),
+        .we          (sub_we),
+        .word        (sub_word),
+        .wdata       (sub_wdata),
+        .wstrb       (sub_wstrb),
+        .ack         (gcl_ack[port]),
+        .err         (gcl_err[port]),
+        .rdata       (gcl_rdata[port]),
+        .gates       (gate_states[port]),
+        .hold        (scheduled_hold[port]),
+        .close_time  (close_time),
+        .window_start(window_start),
+        .hold_time   (hold_time),
+        .running     (running[port]),
+        .error_event (error_event[port]),
+        .switch_event(switch_event[port])
+    );
+
+    for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_class
+      assign head_nonempty[class_index] = sched.queue_nonempty[NUM_CLASSES*port+class_index];
+      assign head_len[class_index] = sched.queue_head_len[NUM_CLASSES*port+class_index];
+    end
+
+    kt_egress_sched_cbs u_cbs (
+        .clk           (core_clk),
+        .rst_n         (core_rst_n),
+        .apply         (regs.apply),
+        .req           (cbs_req[port]),
+        .we            (sub_we),
+        .word          (sub_word),
+        .wdata         (sub_wdata),
+        .wstrb         (sub_wstrb),
+        .ack           (cbs_ack[port]),
+        .err           (cbs_err[port]),
+        .rdata         (cbs_rdata[port]),
+        .sent_busy     (mm[port].sent_busy),
+        .sent_class    (mm[port].sent_class),
+        .sent_octets   (mm[port].sent_octets),
+        .queue_nonempty(head_nonempty),
+        .gates         (gate_states[port]),
+        .eligible      (shaper_ok[port])
+    );
+
+    kt_egress_sched_fit u_fit (
+        .clk           (core_clk),
+        .rst_n         (core_rst_n),
+        .now_ns        (now_ns),
+        .close_time    (close_time),
+        .window_start  (window_start),
+        .hold_time     (hold_time),
+        .preemptable   (preemptable[port]),
+        .head_len      (head_len),
+        .preempt_active(mm[port].preempt_active),
+        .add_frag_size (mm[port].add_frag_size),
+        .wait_octets   (mm[port].wait_octets),
+        .fits          (fits[port]),
+        .fits_at_start (fits_at_start[port])
+    );
+
+    assign mm[port].hold = hold[port] || scheduled_hold[port];
+
+    // START PERMITS
+    // Each side checks its picked frame again with nothing ahead of it but its own lead.
+    logic [1:0] start_ok_q;
+
+    always_ff @(posedge core_clk) begin
+      if (!core_rst_n) begin
+        start_ok_q <= 2'b11;
+      end else begin
+        for (int side = 0; side < 2; side++) begin
+          start_ok_q[side] <= !picked_q[2*port+side] || !port_up[port] ||
+              (gate_states[port][picked_class_q[2*port+side]] &&
+               fits_at_start[port][picked_class_q[2*port+side]] &&
+               shaper_ok[port][picked_class_q[2*port+side]]);
+        end
+      end
+    end
+
+    assign mm[port].start_ok = start_ok_q;
+  end
+
+  logic unused_running;
+  assign unused_running = ^running;
+
+  // GATES AND FITS
+  // A port that is down drains its queues, so it is neither gated nor checked.
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] open_now;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] pick_ok;
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      open_now[port] = port_up[port] ? gate_states[port] : '1;
+      pick_ok[port]  = open_now[port] & (port_up[port] ? fits[port] : '1) & shaper_ok[port];
+    end
   end
 
   // ELIGIBLE QUEUES
@@ -61,7 +219,7 @@ module kt_egress_sched #(
           eligible[stream][class_index] =
               sched.queue_nonempty[NUM_CLASSES*(stream/2)+class_index] &&
               (preemptable[stream/2][class_index] == ((stream & 1) == 1)) &&
-              !stream_pending[stream^1][class_index];
+              !stream_pending[stream^1][class_index] && pick_ok[stream/2][class_index];
         end
       end
     end
@@ -115,8 +273,10 @@ module kt_egress_sched #(
 
   // STAGE B: ONE DEQUEUE PER CYCLE
   // Stage A works on state up to two cycles old. The buffer manager shows the effect of a
-  // pick on stream_want and of a start on the queue one cycle later, so a candidate for a
-  // stream picked or a queue picked or started in either of the last two cycles is held back.
+  // pick on stream_want one cycle later, so a candidate for a stream or queue picked in
+  // either of the last two cycles is held back. A start changes the head one cycle later
+  // and the fit checks take two more, so a queue is held back for four cycles from a start.
+  // The gate is checked again here because it may have closed since stage A.
   logic                   deq_valid_q;
   logic [   STREAM_W-1:0] deq_stream_q;
   logic [    QUEUE_W-1:0] deq_queue_q;
@@ -144,11 +304,16 @@ module kt_egress_sched #(
     for (int stream = 0; stream < NUM_STREAMS; stream++) begin
       logic [QUEUE_W-1:0] queue;
       logic               recent;
+      logic               closed;
       queue = queue_of(stream, cand_class_q[stream]);
       recent = (deq_valid_q && ((deq_stream_q == STREAM_W'(stream)) || (deq_queue_q == queue))) ||
           (prev_valid_q && ((prev_stream_q == STREAM_W'(stream)) || (prev_queue_q == queue))) ||
-          started[stream/2][cand_class_q[stream]] || started_q[stream/2][cand_class_q[stream]];
-      ready[stream] = cand_valid_q[stream] && !recent;
+          started[stream/2][cand_class_q[stream]];
+      for (int age = 0; age < START_HISTORY; age++) begin
+        recent = recent || started_q[age][stream/2][cand_class_q[stream]];
+      end
+      closed = (stream != CPU_STREAM) && !open_now[stream/2][cand_class_q[stream]];
+      ready[stream] = cand_valid_q[stream] && !recent && !closed;
       express_set[stream] = ((stream & 1) == 0) && (stream != CPU_STREAM);
     end
   end
@@ -232,11 +397,39 @@ module kt_egress_sched #(
     end
   end
 
+  logic history_busy;
+
+  always_comb begin
+    history_busy = 1'b0;
+    for (int age = 0; age < START_HISTORY; age++) begin
+      history_busy = history_busy || (|started_q[age]);
+    end
+  end
+
   always_ff @(posedge core_clk) begin
     if (!core_rst_n) begin
-      started_q <= '0;
-    end else if ((|started) || (|started_q)) begin
-      started_q <= started;
+      for (int age = 0; age < START_HISTORY; age++) begin
+        started_q[age] <= '0;
+      end
+    end else if ((|started) || history_busy) begin
+      started_q[0] <= started;
+      for (int age = 1; age < START_HISTORY; age++) begin
+        started_q[age] <= started_q[age-1];
+      end
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      picked_q <= '0;
+    end else if (deq_valid_q || (|sched.frame_start) || (|sched.frame_refused)) begin
+      for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+        if (deq_valid_q && (deq_stream_q == STREAM_W'(stream))) begin
+          picked_q[stream] <= 1'b1;
+        end else if (sched.frame_start[stream] || sched.frame_refused[stream]) begin
+          picked_q[stream] <= 1'b0;
+        end
+      end
     end
   end
 

@@ -1,4 +1,4 @@
-// Checker of the egress scheduler: dequeue rules and class order across a marking change.
+// Checker of the egress scheduler: dequeue rules, gates and class order across a marking change.
 module kt_egress_sched_chk #(
     parameter int unsigned NUM_PORTS = 6
 ) (
@@ -11,6 +11,8 @@ module kt_egress_sched_chk #(
     input logic [kt_pkg::NUM_CLASSES*(NUM_PORTS+1)-1:0] queue_nonempty,
     input logic [                        2*NUM_PORTS:0] frame_done,
     input logic [                        2*NUM_PORTS:0] frame_refused,
+    input logic [    NUM_PORTS*kt_pkg::NUM_CLASSES-1:0] gate_states,
+    input logic [                        NUM_PORTS-1:0] port_up,
     input logic                                         reg_req,
     input logic                                         reg_ack,
     input logic                                         reg_err
@@ -70,7 +72,44 @@ module kt_egress_sched_chk #(
     end
   end
 
+  // GATE AT THE PICK
+  // Stage B sees the gate one cycle before its pick leaves.
+  logic [NUM_PORTS*kt_pkg::NUM_CLASSES-1:0] gates_q;
+  logic [NUM_PORTS-1:0] up_q;
+  logic deq_gate_open;
+
+  always @(posedge clk) begin
+    gates_q <= gate_states;
+    up_q    <= port_up;
+  end
+
+  always_comb begin
+    deq_gate_open = 1'b1;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (int'(deq_stream) / 2 == port && up_q[port]) begin
+        deq_gate_open = gates_q[kt_pkg::NUM_CLASSES*port+int'(deq_queue[2:0])];
+      end
+    end
+  end
+
+  // REGISTER ANSWERS
+  // A port block answers up to eight cycles after the request, so an answer is checked
+  // against a request still open.
+  logic reg_open_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reg_open_q <= 1'b0;
+    end else if (reg_req || reg_ack) begin
+      reg_open_q <= reg_req;
+    end
+  end
+
   // PROPERTIES
+  a_deq_gate_open :
+  assert property (@(posedge clk) disable iff (!rst_n) deq_valid |-> deq_gate_open)
+  else $error("stream %0d took queue %0d through a closed gate", deq_stream, deq_queue);
+
   a_deq_wanted :
   assert property (@(posedge clk) disable iff (!rst_n) deq_valid |-> deq_wanted)
   else $error("dequeue for stream %0d, which does not want a frame", deq_stream);
@@ -106,7 +145,7 @@ module kt_egress_sched_chk #(
   end
 
   a_reg_ack :
-  assert property (@(posedge clk) disable iff (!rst_n) reg_ack |-> $past(reg_req));
+  assert property (@(posedge clk) disable iff (!rst_n) reg_ack |-> reg_open_q);
 
   // The error flag is part of the answer and must be low in every other cycle.
   a_reg_err_with_ack :
@@ -126,6 +165,8 @@ bind kt_egress_sched kt_egress_sched_chk #(
     .queue_nonempty(sched.queue_nonempty),
     .frame_done    (sched.frame_done),
     .frame_refused (sched.frame_refused),
+    .gate_states   (gate_states),
+    .port_up       (port_up),
     .reg_req       (regs.req),
     .reg_ack       (regs.ack),
     .reg_err       (regs.err)

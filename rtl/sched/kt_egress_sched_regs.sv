@@ -11,7 +11,21 @@ module kt_egress_sched_regs #(
     input  logic          [NUM_QUEUES-1:0]                          queue_nonempty,
     input  logic          [NUM_QUEUES-1:0][      kt_pkg::LEN_W-1:0] queue_head_len,
     input  logic          [NUM_QUEUES-1:0]                          queue_waiting,
-    input  logic          [ NUM_PORTS-1:0]                          port_up
+    input  logic          [ NUM_PORTS-1:0]                          port_up,
+    output logic                                                    sub_we,
+    output logic          [           3:0]                          sub_word,
+    output logic          [          31:0]                          sub_wdata,
+    output logic          [           3:0]                          sub_wstrb,
+    output logic          [ NUM_PORTS-1:0]                          gcl_req,
+    input  logic          [ NUM_PORTS-1:0]                          gcl_ack,
+    input  logic          [ NUM_PORTS-1:0]                          gcl_err,
+    input  logic          [ NUM_PORTS-1:0][                   31:0] gcl_rdata,
+    output logic          [ NUM_PORTS-1:0]                          cbs_req,
+    input  logic          [ NUM_PORTS-1:0]                          cbs_ack,
+    input  logic          [ NUM_PORTS-1:0]                          cbs_err,
+    input  logic          [ NUM_PORTS-1:0][                   31:0] cbs_rdata,
+    input  logic          [ NUM_PORTS-1:0]                          error_event,
+    input  logic          [ NUM_PORTS-1:0]                          switch_event
 );
 
   import kt_pkg::*;
@@ -21,6 +35,9 @@ module kt_egress_sched_regs #(
   localparam logic [REG_OFFSET_W-1:0] MM_CTL_BASE = 16'h0040;  // + 4 x port
   localparam logic [REG_OFFSET_W-1:0] LINK_STATUS = 16'h0080;
   localparam logic [REG_OFFSET_W-1:0] QUEUE_STATUS_BASE = 16'h0100;  // + 4 x queue
+  localparam logic [3:0] PORT_BLOCKS = 4'h1;  // 0x1000 + 0x100 x port
+  localparam logic [1:0] GCL_PART = 2'd0;  // block offsets 0x00 to 0x3F
+  localparam logic [1:0] CBS_PART = 2'd1;  // block offsets 0x40 to 0x7F
 
   logic [   NUM_PORTS-1:0][NUM_CLASSES-1:0] mode_shadow_q;
   logic [   NUM_PORTS-1:0][NUM_CLASSES-1:0] mode_active_q;
@@ -29,6 +46,9 @@ module kt_egress_sched_regs #(
   logic                                     err_q;
   logic [            31:0]                  rdata_q;
   logic                                     ack_tag_q;
+  logic                                     pending_q;  // a port block owes the answer
+  logic                                     pending_cbs_q;
+  logic [   NUM_PORTS-1:0]                  pending_port_q;
 
   // DECODE
   logic [REG_OFFSET_W-3:0]                  word;
@@ -55,6 +75,64 @@ module kt_egress_sched_regs #(
   assign is_status   = (word >= QUEUE_STATUS_BASE[REG_OFFSET_W-1:2]) &&
       (status_word < (REG_OFFSET_W - 2)'(NUM_QUEUES));
   assign hit = aligned && (is_mode || is_hold || is_link || is_status);
+
+  // PORT BLOCKS
+  // A port block answers on its own, one to eight cycles after its request, and its answer
+  // passes straight to the bus so that its one-cycle registers keep their timing.
+  logic                 in_block;
+  logic [NUM_PORTS-1:0] block_port;
+  logic                 to_gcl;
+  logic                 to_cbs;
+  logic                 local_req;
+  logic                 sub_ack;
+  logic                 sub_err;
+  logic [         31:0] sub_rdata;
+
+  always_comb begin
+    block_port = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      block_port[port] = regs.addr[11:8] == 4'(port);
+    end
+  end
+
+  assign in_block = aligned && (regs.addr[15:12] == PORT_BLOCKS) && (|block_port);
+  assign to_gcl = in_block && (regs.addr[7:6] == GCL_PART);
+  assign to_cbs = in_block && (regs.addr[7:6] == CBS_PART);
+  assign local_req = regs.req && !to_gcl && !to_cbs;
+  assign gcl_req = (regs.req && to_gcl) ? block_port : '0;
+  assign cbs_req = (regs.req && to_cbs) ? block_port : '0;
+  assign sub_we = regs.we;
+  assign sub_word = regs.addr[5:2];
+  assign sub_wdata = regs.wdata;
+  assign sub_wstrb = regs.wstrb;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_q <= 1'b0;
+    end else if (regs.req || sub_ack) begin
+      pending_q <= regs.req && (to_gcl || to_cbs);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (regs.req) begin
+      pending_cbs_q  <= to_cbs;
+      pending_port_q <= block_port;
+    end
+  end
+
+  always_comb begin
+    sub_ack   = 1'b0;
+    sub_err   = 1'b0;
+    sub_rdata = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (pending_q && pending_port_q[port]) begin
+        sub_ack   = pending_cbs_q ? cbs_ack[port] : gcl_ack[port];
+        sub_err   = pending_cbs_q ? cbs_err[port] : gcl_err[port];
+        sub_rdata = pending_cbs_q ? cbs_rdata[port] : gcl_rdata[port];
+      end
+    end
+  end
 
   always_comb begin
     read_value = '0;
@@ -110,13 +188,13 @@ module kt_egress_sched_regs #(
       ack_q <= 1'b0;
       err_q <= 1'b0;
     end else if (regs.req || ack_q) begin
-      ack_q <= regs.req;
-      err_q <= regs.req && !hit;
+      ack_q <= local_req;
+      err_q <= local_req && !hit;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (regs.req && !regs.we) begin
+    if (local_req && !regs.we) begin
       rdata_q <= hit ? read_value : '0;
     end
   end
@@ -129,12 +207,12 @@ module kt_egress_sched_regs #(
     end
   end
 
-  assign regs.ack    = ack_q;
-  assign regs.err    = err_q;
-  assign regs.rdata  = rdata_q;
+  assign regs.ack     = ack_q || sub_ack;
+  assign regs.err     = ack_q ? err_q : sub_err;
+  assign regs.rdata   = ack_q ? rdata_q : sub_rdata;
   assign regs.ack_tag = ack_tag_q;
-  assign regs.events = '0;
-  assign preemptable = mode_active_q;
-  assign hold        = hold_q;
+  assign regs.events  = {2'b00, |switch_event, |error_event};
+  assign preemptable  = mode_active_q;
+  assign hold         = hold_q;
 
 endmodule

@@ -216,23 +216,22 @@ module kt_switch
   );
 
   // EGRESS
-  // Tied open until the scheduler drives its gate states; replace with its gate_states
-  // output and pass GCL_DEPTH once those exist.
-  assign sched_gates = '1;
-
   for (genvar port = 0; port < NUM_PORTS; port++) begin : gen_sched_hold
     assign sched_hold[port] = mm[port].hold;
   end
 
   kt_egress_sched #(
-      .NUM_PORTS(NUM_PORTS)
+      .NUM_PORTS(NUM_PORTS),
+      .GCL_DEPTH(GCL_DEPTH)
   ) u_egress_sched (
-      .core_clk  (core_clk),
-      .core_rst_n(core_rst_n),
-      .sched     (queue_state),
-      .mm        (mm),
-      .regs      (sched_regs),
-      .port_up   (port_up)
+      .core_clk   (core_clk),
+      .core_rst_n (core_rst_n),
+      .sched      (queue_state),
+      .mm         (mm),
+      .regs       (sched_regs),
+      .time_bus   (time_bus),
+      .port_up    (port_up),
+      .gate_states(sched_gates)
   );
 
   // TIME

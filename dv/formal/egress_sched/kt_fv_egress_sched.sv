@@ -31,6 +31,13 @@ module kt_fv_egress_sched (
   kt_sched_if #(.NUM_PORTS(NUM_PORTS)) sched ();
   kt_mm_if mm[NUM_PORTS] ();
   kt_reg_if regs ();
+  kt_time_if time_bus ();
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] gate_states;
+
+  assign time_bus.now         = '0;
+  assign time_bus.step        = 1'b0;
+  assign time_bus.mark_toggle = 1'b0;
+  assign time_bus.mark        = '0;
 
   assign regs.req             = 1'b0;
   assign regs.we              = 1'b0;
@@ -39,8 +46,9 @@ module kt_fv_egress_sched (
   assign regs.wstrb           = '0;
   assign regs.apply           = 1'b0;
 
-  // Only classes 0 and 1 of the port are used. The queue state is free, and the marking is cut
-  // free in the script, so it may change at any cycle.
+  // Only classes 0 and 1 of the port are used. The queue state is free, and the marking and
+  // the gate, fit and shaper verdicts are cut free in the script, so they may change at any
+  // cycle.
   assign sched.queue_nonempty = NUM_QUEUES'(nonempty_request);
   assign sched.queue_head_len = '0;
   assign sched.stream_want    = want_request;
@@ -49,14 +57,17 @@ module kt_fv_egress_sched (
   assign sched.frame_done     = done_request & outstanding_any;
 
   kt_egress_sched #(
-      .NUM_PORTS(NUM_PORTS)
+      .NUM_PORTS(NUM_PORTS),
+      .GCL_DEPTH(16)
   ) u_sched (
-      .core_clk  (clk),
-      .core_rst_n(rst_n),
-      .sched     (sched),
-      .mm        (mm),
-      .regs      (regs),
-      .port_up   (1'b1)
+      .core_clk   (clk),
+      .core_rst_n (rst_n),
+      .sched      (sched),
+      .mm         (mm),
+      .regs       (regs),
+      .time_bus   (time_bus),
+      .port_up    (1'b1),
+      .gate_states(gate_states)
   );
 
   // STREAM MODEL
