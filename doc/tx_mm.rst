@@ -50,8 +50,9 @@ Ports
      - ``kt_mm_if.tx``
      - core
      - ``tx_enable``, ``preempt_active``, ``add_frag_size``, ``verify_req``,
-       ``response_req``, ``send_remote_fault`` and ``hold`` in, ``tx_ev`` and
-       ``tx_ready`` out.
+       ``response_req``, ``send_remote_fault``, ``hold`` and ``start_ok`` in, ``tx_ev``,
+       ``tx_ready``, ``wait_octets``, ``sent_busy``, ``sent_class`` and ``sent_octets``
+       out.
    * - ``CPU_PORT``
      - parameter
      -
@@ -78,8 +79,8 @@ it is seen. A cell is finished with when its last octet has been read for the wi
 it is discarded, and each finished cell returns one ``credit`` pulse. Credits are paid out
 at most one per cycle, two or more cycles after the cell is finished.
 
-The frame length is taken from ``frame_len`` of the ``first`` cell, and ``bytes`` is not
-used. A stored length of 1 to 59 octets is padded with zero octets to 60 before the FCS, so
+The frame length and class are taken from ``frame_len`` and ``tclass`` of the ``first``
+cell, and ``bytes`` is not used. A stored length of 1 to 59 octets is padded with zero octets to 60 before the FCS, so
 the frame on the wire is never a runt. A length of 0 is not allowed. Lengths above 1,518
 are sent as given.
 
@@ -306,6 +307,68 @@ nothing is popped. Both fall at a transmit reset and the FIFO handshakes clear t
 words and the stamps in flight, so the tags stay paired and such frames give no entry. An
 entry already offered is held through the reset.
 
+Reports to the scheduler
+------------------------
+
+The reports are registered and describe the controller in the cycle before. They are
+taken where the controller issues octets to the framing pipeline, four or more cycles
+before the transmit FIFO, so they run ahead of the pins by the lead below.
+
+``wait_octets[0]`` (eMAC) and ``wait_octets[1]`` (pMAC) bound the octets that the
+controller must still issue before a new frame of that stream could have its header
+issued. They count the rest of the mPacket in progress with its check and a gap of 15
+octets (/T/ included), which is the longest that the deficit idle count gives.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Controller
+     - Octets counted
+   * - between mPackets
+     - 0
+   * - mPacket picked, header not issued
+     - 8, the data from the mPacket's first octet to the end of the padded frame, 19
+   * - data
+     - the data from the next octet not issued, 19 (19 alone after an abort)
+   * - check and /T/
+     - 19
+   * - gap
+     - the gap octets not issued
+
+For the eMAC stream, a pMAC mPacket that may still be cut counts only up to its first
+legal boundary at or after the next octet not issued, which is where a ready express frame
+would cut it, plus 19. The pMAC figure adds the rest of a cut frame that waits to resume
+(8 octets of header, the remaining data and 19), unless that rest is the mPacket in
+progress. The sum saturates at 4,095. Express frames that could still come ahead of a
+pMAC frame are not counted.
+
+``sent_busy`` is high from the cycle after the header of a frame's mPacket is issued up
+to the cycle after its last gap beat, and low for at least one cycle between two
+mPackets. ``sent_class`` is the ``tclass`` of the frame's first cell, kept for its
+continuations. ``sent_octets`` is the count of octets issued in the cycle before,
+including the eight of /S/, preamble and SMD (or SMD-C and the fragment count), the
+padding, the check, /T/ and the gap. Verify and response mPackets belong to no class and
+leave ``sent_busy`` low.
+
+Lead to the pins
+----------------
+
+``TX_LEAD_NS`` (112 ns) bounds the time from the start of the cycle in which a frame's
+header is issued to its /S/ on ``xgmii_txd``. The worst case is a full transmit FIFO.
+A header is issued only in a cycle in which the pipeline moves, so at the next edge at most
+these octets are ahead of the /S/:
+
+* eight FIFO words and the packer's output word,
+* the beats in the CRC and packing stages and the packer's stage, at most 20 octets, which
+  put the /S/ in lane 4 of the third word behind the output word.
+
+The front end sends one word per transmit clock, so the /S/ leaves on the twelfth transmit
+edge after the issue, within 12 x 6.4 ns plus the cycle of the issue (2.8 ns) and four
+octets (3.2 ns), which is 82.8 ns. With the FIFO empty the path is the pipeline, the write
+pointer synchronizer and the start hold, under 45 ns. ``make test-tx_mm`` measures every
+frame start against the pins in the tests that check the reports, and the worst lead
+seen is 73.9 ns (``preempt_random_afs2``).
+
 Events
 ------
 
@@ -407,8 +470,10 @@ about 700 flops.
 Assertions
 ----------
 
-``kt_tx_mm_chk`` is bound to every instance. It checks that no MCRC follows an SMD-E
-header, that no eMAC mPacket is cut, that every header starts in lane 0 or 4, that no new
+``kt_tx_mm_chk`` is bound to every instance. It checks that a frame starts only with its
+permit or while it is dropped at a transmit reset, that a refusal comes only without the
+permit and never with a start, that every ``done`` follows a ``start`` of its stream, that
+no MCRC follows an SMD-E header, that no eMAC mPacket is cut, that every header starts in lane 0 or 4, that no new
 pMAC frame is picked while ``hold`` is seen, that no cell arrives without credit, that the
 cell after an abort or a ``last`` cell is a ``first`` cell, that the FIFO is written only
 with room, that no underrun occurs, that no stamp meets a full stamp FIFO, and that a
@@ -427,6 +492,45 @@ requests, aborts, transmit resets and remote fault, with a decoder that reassemb
 checks every mPacket) passed 204 runs with the checker on and every flop starting at a
 random value, 12 seeds of each of 17 settings. These include directed runs in which every cut must fall exactly at the
 fragment minimum for ``add_frag_size`` 0 to 3, and resets of either domain under traffic.
+
+The testbench checks commit at start and the reports in the tests below, and in the
+four ``preempt_random`` runs. In every test each ``done`` must follow a ``start`` of its
+stream. Where the reports are checked, every frame start is paired with its header on the
+wire for the lead, and each cycle's wait figure is compared with the end on the pins of
+the mPacket in progress. The end is the next /S/ or 15 octets after /T/, whichever comes
+first. The eMAC figure is checked only while an express frame is ready and its permit
+stays set until it starts, and the pMAC figure only while no cut frame waits. Each
+``sent_busy`` span must match the next mPacket of a class on the wire, with its octets
+from /S/ to /T/ plus 8 to 14 octets of gap.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Result (``make test-tx_mm``)
+   * - ``refusal_held_abort_next``
+     - 80 frames of 64 to 256 octets on both streams, permits flipped at random, abort
+       beat in the cycle after each refusal
+     - 164 eMAC and 454 pMAC refusals, every frame sent once, wait slack at least 30.2 ns
+   * - ``refusal_cells_arriving``
+     - 80 frames of 300 to 1,518 octets, preemption on, up to three cells sent after each
+       refusal
+     - 84 and 415 refusals, every frame sent once
+   * - ``refusal_hold``
+     - pMAC frame refused, HOLD raised before its abort beat, an express frame under HOLD
+     - no pMAC start under HOLD, the refused frame sent after HOLD falls
+   * - ``abort_unstarted``
+     - frames held on both streams with ``tx_enable`` low, then an abort beat on each
+     - no ``done`` and no ``tx_ev.aborted``, frames sent once when offered again
+   * - ``reports_afs0``, ``reports_afs3``
+     - back-to-back pMAC frames of four classes and express frames of four classes,
+       some back to back, preemption on
+     - lead at most 72.6 ns, wait slack at least 28.7 ns, sent octets per mPacket met
+
+The wait check has about 29 ns of slack in every run, because the measured lead stays
+well below ``TX_LEAD_NS``, so it would not catch a figure that is short by fewer than
+about 35 octets.
 
 Synthesized alone for the ASAP7 slow corner, the unit has about 19,800 cells, 6,530 of them
 flops, and meets the 2.78 ns clock by the synthesis estimate before layout. The CRC stage

@@ -35,6 +35,8 @@ module kt_tx_mm
   logic                      pmac_head_last;
   logic [         LEN_W-1:0] emac_head_len;
   logic [         LEN_W-1:0] pmac_head_len;
+  tclass_t                   emac_head_class;
+  tclass_t                   pmac_head_class;
   logic                      emac_head_two_step;
   logic                      pmac_head_two_step;
   logic [TWO_STEP_TAG_W-1:0] emac_head_tag;
@@ -72,6 +74,7 @@ module kt_tx_mm
       .head_first    (emac_head_first),
       .head_last     (emac_head_last),
       .head_len      (emac_head_len),
+      .head_class    (emac_head_class),
       .head_two_step (emac_head_two_step),
       .head_tag      (emac_head_tag),
       .abort_seen    (emac_abort_seen),
@@ -95,6 +98,7 @@ module kt_tx_mm
       .head_first    (pmac_head_first),
       .head_last     (pmac_head_last),
       .head_len      (pmac_head_len),
+      .head_class    (pmac_head_class),
       .head_two_step (pmac_head_two_step),
       .head_tag      (pmac_head_tag),
       .abort_seen    (pmac_abort_seen),
@@ -127,6 +131,7 @@ module kt_tx_mm
       .emac_head_last   (emac_head_last),
       .emac_head_len    (emac_head_len),
       .emac_abort_seen  (emac_abort_seen),
+      .emac_head_class  (emac_head_class),
       .emac_read        (emac_read),
       .emac_release     (emac_release),
       .emac_finish      (emac_finish),
@@ -135,6 +140,7 @@ module kt_tx_mm
       .pmac_head_last   (pmac_head_last),
       .pmac_head_len    (pmac_head_len),
       .pmac_abort_seen  (pmac_abort_seen),
+      .pmac_head_class  (pmac_head_class),
       .pmac_read        (pmac_read),
       .pmac_release     (pmac_release),
       .pmac_finish      (pmac_finish),
@@ -146,7 +152,11 @@ module kt_tx_mm
       .beat_valid       (beat_valid),
       .beat             (beat),
       .drop_finish      (drop_finish),
-      .events           (ctl_events)
+      .events           (ctl_events),
+      .wait_octets      (mm.wait_octets),
+      .sent_busy        (mm.sent_busy),
+      .sent_class       (mm.sent_class),
+      .sent_octets      (mm.sent_octets)
   );
 
   // FRAMING PIPELINE
@@ -441,9 +451,5 @@ module kt_tx_mm
   end
 
   assign mm.tx_ready = tx_ready;
-  assign mm.wait_octets = '0;
-  assign mm.sent_busy = 1'b0;
-  assign mm.sent_class = '0;
-  assign mm.sent_octets = '0;
 
 endmodule

@@ -19,6 +19,7 @@ module kt_tx_mm_cells
     output logic                               head_first,
     output logic                               head_last,
     output logic          [         LEN_W-1:0] head_len,
+    output tclass_t                            head_class,
     output logic                               head_two_step,  // CPU frame that asks for a stamp
     output logic          [TWO_STEP_TAG_W-1:0] head_tag,
     output logic                               abort_seen,     // an abort beat arrived last cycle
@@ -43,6 +44,7 @@ module kt_tx_mm_cells
   logic [     SLOTS-1:0]             first_q;
   logic [     SLOTS-1:0]             last_q;
   logic [     SLOTS-1:0][ LEN_W-1:0] len_q;
+  tclass_t [    SLOTS-1:0]             class_q;
   logic [    LANE_W-1:0]             read_lane_q;
   logic [CELL_WORDS-1:0][WORD_W-1:0] lane_data;
   logic [    OWED_W-1:0]             credit_add;
@@ -98,11 +100,13 @@ module kt_tx_mm_cells
       first_q <= '0;
       last_q  <= '0;
       len_q   <= '0;
+      class_q <= '0;
     end else if (write) begin
       first_q[write_slot_q] <= cells.first;
       last_q[write_slot_q]  <= cells.last;
       if (cells.first) begin
-        len_q[write_slot_q] <= cells.frame_len;
+        len_q[write_slot_q]   <= cells.frame_len;
+        class_q[write_slot_q] <= cells.tclass;
       end
     end
   end
@@ -132,6 +136,7 @@ module kt_tx_mm_cells
   assign head_first    = first_q[read_slot_q];
   assign head_last     = last_q[read_slot_q];
   assign head_len      = len_q[read_slot_q];
+  assign head_class    = class_q[read_slot_q];
 
   // RING POINTERS
   always_ff @(posedge clk) begin

@@ -22,6 +22,7 @@ module kt_tx_mm_ctl
     input  logic                    emac_head_last,
     input  logic       [ LEN_W-1:0] emac_head_len,
     input  logic                    emac_abort_seen,
+    input  tclass_t                 emac_head_class,
     output logic                    emac_read,
     output logic                    emac_release,
     output logic                    emac_finish,
@@ -31,6 +32,7 @@ module kt_tx_mm_ctl
     input  logic                    pmac_head_last,
     input  logic       [ LEN_W-1:0] pmac_head_len,
     input  logic                    pmac_abort_seen,
+    input  tclass_t                 pmac_head_class,
     output logic                    pmac_read,
     output logic                    pmac_release,
     output logic                    pmac_finish,
@@ -44,7 +46,12 @@ module kt_tx_mm_ctl
     output beat_t                   beat,
     // events
     output logic                    drop_finish,        // a frame consumed without being sent
-    output tx_events_t              events
+    output tx_events_t              events,
+    // reports to the scheduler
+    output logic       [1:0][LEN_W:0] wait_octets,
+    output logic                    sent_busy,
+    output tclass_t                 sent_class,
+    output logic       [BYTES_W-1:0] sent_octets
 );
 
   localparam logic [COUNT_W-1:0] FULL_WORD = COUNT_W'(WORD_BYTES);
@@ -93,6 +100,12 @@ module kt_tx_mm_ctl
   logic                       pmac_resume_ready;
   logic                       wire_ok;
   logic                       job_abort;
+  logic    [     LEN_W+1:0] rest_octets;  // of the mPacket in progress, with its end
+  logic    [     LEN_W+1:0] cut_octets;  // up to its next legal cut, with the end
+  logic    [     LEN_W+1:0] resume_octets;  // of a cut frame waiting to resume
+  logic                       cut_ahead;
+  logic                       class_beat;
+  logic                       class_open_q;
   logic                       start_permit;
   logic                       refuse_now;
   logic                       drop_now;
@@ -390,19 +403,6 @@ module kt_tx_mm_ctl
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      word_q <= '0;
-      low_q  <= '0;
-    end else if (header_go) begin
-      word_q <= start_pos[POS_W-1:LANE_W];
-      low_q  <= start_pos[LANE_W-1:0];
-    end else if (data_go) begin
-      word_q <= word_q + 1'b1;
-      low_q  <= '0;
-    end
-  end
-
   // PMAC CONTEXT
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -449,6 +449,20 @@ module kt_tx_mm_ctl
       next_frame_count_q <= next_frame_count_q + 1'b1;
     end else if (header_go && job_q == JOB_RESUME) begin
       pmac_frag_count_q <= pmac_frag_count_q + 1'b1;
+    end
+  end
+
+  // POSITION IN THE JOB
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      word_q <= '0;
+      low_q  <= '0;
+    end else if (header_go) begin
+      word_q <= start_pos[POS_W-1:LANE_W];
+      low_q  <= start_pos[LANE_W-1:0];
+    end else if (data_go) begin
+      word_q <= word_q + 1'b1;
+      low_q  <= '0;
     end
   end
 
@@ -549,6 +563,111 @@ module kt_tx_mm_ctl
   assign pmac_refuse = refuse_now && job_q == JOB_PMAC;
   assign emac_finish = data_go && data_final && job_source_q == SRC_EMAC;
   assign pmac_finish = data_go && data_final && job_source_q == SRC_PMAC;
+
+  // WAIT REPORTS
+  // Octets the controller has still to issue before a new frame of each stream could start.
+  // The gap is counted at its longest, so the figure is an upper bound.
+  localparam logic [LEN_W+1:0] HEADER_OCTETS = (LEN_W + 2)'(WORD_BYTES);
+  localparam logic [LEN_W+1:0] END_OCTETS = (LEN_W + 2)'(TAIL_OCTETS - 1 + GAP_OCTETS + 3);
+  localparam logic [LEN_W+1:0] WAIT_MAX = (LEN_W + 2)'((1 << (LEN_W + 1)) - 1);
+
+  logic [    POS_W-1:0] position;
+  logic [    POS_W-1:0] cut_low;
+  logic [    POS_W-1:0] cut_high;
+  logic [    POS_W-1:0] cut_next;
+  logic [    LEN_W+1:0] pmac_wait;
+  logic                 resume_ahead;
+
+  assign position = {word_q, low_q};
+  assign cut_low  = {cut_low_word_q, cut_low_lane_q};
+  assign cut_high = {cut_high_word_q, cut_high_lane_q};
+  assign cut_next = cut_low > position ? cut_low : position;
+
+  always_comb begin
+    rest_octets = '0;
+    cut_octets  = '0;
+    cut_ahead   = 1'b0;
+    unique case (state_q)
+      ST_HEADER: begin
+        rest_octets = HEADER_OCTETS + (LEN_W + 2)'(start_eff_len - start_pos) + END_OCTETS;
+        cut_octets  = HEADER_OCTETS + (LEN_W + 2)'(start_cut_low - start_pos) + END_OCTETS;
+        cut_ahead   = start_cut_enable && start_cut_low <= start_cut_high;
+      end
+      ST_DATA: begin
+        rest_octets = (job_abort ? '0 : (LEN_W + 2)'(job_len_q - position)) + END_OCTETS;
+        cut_octets  = (LEN_W + 2)'(cut_next - position) + END_OCTETS;
+        cut_ahead   = job_cut_enable_q && !job_abort && cut_next <= cut_high;
+      end
+      ST_TAIL:       rest_octets = END_OCTETS;
+      ST_GAP_FIRST:  rest_octets = (LEN_W + 2)'(WORD_BYTES) + (LEN_W + 2)'(gap_second_q);
+      ST_GAP_SECOND: rest_octets = (LEN_W + 2)'(gap_second_q);
+      default:       ;
+    endcase
+  end
+
+  // A new pMAC frame also waits for the rest of a cut frame, unless that rest is the job.
+  assign resume_ahead = pmac_open_q && !(state_q == ST_HEADER && job_q == JOB_RESUME);
+  assign resume_octets = HEADER_OCTETS + (LEN_W + 2)'(pmac_len_q - {pmac_word_q, pmac_low_q}) +
+      END_OCTETS;
+  assign pmac_wait = rest_octets + (resume_ahead ? resume_octets : '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wait_octets <= '0;
+    end else begin
+      wait_octets[0] <= (LEN_W + 1)'(cut_ahead ? cut_octets : rest_octets);
+      wait_octets[1] <= (LEN_W + 1)'(pmac_wait > WAIT_MAX ? WAIT_MAX : pmac_wait);
+    end
+  end
+
+  // TRANSMIT REPORTS
+  // Octets are counted as the controller issues them, from the header to the last gap beat,
+  // which is a few cycles ahead of the transmit FIFO. Verify and response mPackets belong
+  // to no class.
+  tclass_t pmac_class_q;
+  tclass_t header_class;
+  logic    mpacket_end;
+
+  assign class_beat = beat_valid && advance && job_source_q != SRC_ZERO;
+  assign mpacket_end = gap_go && (state_q == ST_GAP_SECOND || gap_second_q == 0);
+  assign header_class = job_q == JOB_EXPRESS ? emac_head_class :
+                        job_q == JOB_PMAC ? pmac_head_class : pmac_class_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pmac_class_q <= '0;
+    end else if (header_go && job_q == JOB_PMAC) begin
+      pmac_class_q <= pmac_head_class;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      class_open_q <= 1'b0;
+    end else if (!tx_ready || (class_beat && mpacket_end)) begin
+      class_open_q <= 1'b0;
+    end else if (class_beat && state_q == ST_HEADER) begin
+      class_open_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sent_busy   <= 1'b0;
+      sent_octets <= '0;
+    end else if (class_beat || class_open_q || sent_busy) begin
+      sent_busy   <= class_beat || class_open_q;
+      sent_octets <= class_beat ? BYTES_W'(beat.count) : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sent_class <= '0;
+    end else if (class_beat && state_q == ST_HEADER) begin
+      sent_class <= header_class;
+    end
+  end
 
   // EVENTS
   logic hold_rise;

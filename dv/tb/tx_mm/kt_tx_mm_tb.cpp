@@ -24,12 +24,15 @@ namespace {
 constexpr unsigned CPU_PORT = 6;
 constexpr unsigned CTL_TWO_STEP_BIT = 25;
 constexpr unsigned CTL_TAG_LSB = 32;
-// Core time model: the reset increment at every core edge out of reset, a mark every 97
+// Core time model: the reset increment at every core edge out of reset, a mark every 69
 // edges carrying the time of two edges before. A stamp must match the model to 0.8 ns.
 constexpr double CORE_INC_NS = 2.0 + 0xC71C71C7 / 4294967296.0;
-constexpr uint64_t MARK_PERIOD = 97;
+constexpr uint64_t MARK_PERIOD = 69;
 constexpr double STAMP_TOLERANCE_NS = 0.8 + 1.0 / 256.0;
 constexpr double OCTET_NS = 0.8;
+// Worst time from the cycle of a frame's start to its first octet on the pins, as the
+// scheduler assumes it (TX_LEAD_NS of the shared package).
+constexpr uint64_t TX_LEAD_PS = 112000;
 
 bool wants_stamp(const std::vector<uint8_t>& octets) { return octets.size() > 2 && (octets[2] & 1); }
 unsigned stamp_tag(const std::vector<uint8_t>& octets) {
@@ -52,6 +55,7 @@ struct Offered {
   bool express = false;
   bool may_drop = false;  // an abort or reset may remove it
   bool matched = false;
+  unsigned tclass = 0;
 };
 
 // Buffer manager side of one kt_cell_if stream.
@@ -61,6 +65,9 @@ class CellSource {
 
   void reset() {
     queue_.clear();
+    unstarted_.clear();
+    refused_ = false;
+    abort_delay_ = 0;
     sending_ = false;
     credits_ = TX_CELL_CREDITS;
     abort_pending_ = false;
@@ -72,6 +79,19 @@ class CellSource {
   bool idle() const { return queue_.empty() && !sending_; }
   unsigned credits() const { return credits_; }
   uint64_t dones() const { return dones_; }
+  uint64_t starts() const { return starts_; }
+  uint64_t refusals() const { return refusals_; }
+  // A new frame waits until every frame before it has started, as a reader that takes a
+  // new pick only after a start.
+  void set_wait_for_start(bool wait) { wait_for_start_ = wait; }
+  // Cell beats of a refused frame still sent after the refusal, before its abort beat.
+  void set_refusal_tail(unsigned max_cells, uint32_t seed) {
+    refusal_tail_ = max_cells;
+    tail_random_.seed(seed);
+  }
+  // The frame at the head of the delivered ones has its first two cells, or all of them,
+  // held since the given core cycle count, or UINT64_MAX.
+  uint64_t ready_since() const { return unstarted_.empty() ? UINT64_MAX : unstarted_.front().ready_cycle; }
   void request_abort() { abort_pending_ = true; }
   // Random idle cycles of up to max_gap after every cell, as when the read arbiter serves
   // other streams.
@@ -88,12 +108,34 @@ class CellSource {
     stall_left_ = cycles;
   }
 
-  void sample(bool credit, bool done) {
+  // Returns the offered index of the frame that started, or -1.
+  long sample(bool credit, bool done, bool start, bool refuse, std::vector<Offered>& offered) {
     if (credit) ++credits_;
     if (done) ++dones_;
+    long started = -1;
+    if (start && !unstarted_.empty()) {
+      started = static_cast<long>(unstarted_.front().index);
+      unstarted_.pop_front();
+      ++starts_;
+    } else if (start) {
+      ++stray_starts_;
+    }
+    if (refuse) {
+      ++refusals_;
+      refused_ = true;
+      abort_delay_ = refusal_tail_ ? tail_random_() % (refusal_tail_ + 1) : 0;
+      // The refused frame and any delivered behind it go back to the head of the queue.
+      for (auto item = unstarted_.rbegin(); item != unstarted_.rend(); ++item) queue_.push_front(item->index);
+      unstarted_.clear();
+      (void)offered;
+    }
+    return started;
   }
+  uint64_t stray_starts() const { return stray_starts_; }
 
   // Drives the next beat. Returns false when the stream holds no credit or has nothing.
+  void set_cycle(uint64_t cycle) { cycle_ = cycle; }
+
   template <typename Top>
   void drive(Top& top, std::vector<Offered>& offered, bool enabled) {
     bool valid = false;
@@ -104,27 +146,49 @@ class CellSource {
     unsigned frame_len = 0;
     uint64_t meta = 0;
     uint32_t data[16] = {};
+    bool send = false;
 
-    if (enabled && abort_pending_) {
+    if (enabled && refused_ && abort_delay_ == 0) {
+      // The abort beat that closes a refusal
+      refused_ = false;
+      sending_ = false;
+      valid = true;
+      abort = true;
+    } else if (enabled && refused_) {
+      // Reads already in flight when the refusal was seen
+      --abort_delay_;
+      send = sending_ && credits_ > 0;
+    } else if (enabled && abort_pending_) {
       abort_pending_ = false;
       valid = true;
       abort = true;
-      if (sending_) {
-        offered[current_].may_drop = true;
-        sending_ = false;
+      // A started frame is dropped, and frames not yet started go back to their queue.
+      bool current_started = sending_;
+      for (auto item = unstarted_.rbegin(); item != unstarted_.rend(); ++item) {
+        if (sending_ && item->index == current_) current_started = false;
+        queue_.push_front(item->index);
       }
+      unstarted_.clear();
+      if (current_started) offered[current_].may_drop = true;
+      sending_ = false;
     } else if (wait_ > 0) {
       --wait_;
     } else if (enabled && stall_left_ > 0 && sending_ && offset_ == stall_cell_ * CELL_BYTES) {
       --stall_left_;
-    } else if (enabled && credits_ > 0 && (sending_ || !queue_.empty())) {
+    } else if (enabled && credits_ > 0 &&
+               (sending_ || (!queue_.empty() && !(wait_for_start_ && !unstarted_.empty())))) {
+      send = true;
       if (!sending_) {
         current_ = queue_.front();
         queue_.pop_front();
         sending_ = true;
         offset_ = 0;
         first = true;
+        unstarted_.push_back({current_, UINT64_MAX, 0});
       }
+    }
+
+    if (send) {
       const std::vector<uint8_t>& octets = offered[current_].frame.octets;
       frame_len = static_cast<unsigned>(octets.size());
       if (first && wants_stamp(octets)) {
@@ -139,7 +203,12 @@ class CellSource {
       if (last) sending_ = false;
       valid = true;
       --credits_;
-      if (max_gap_) wait_ = random_() % (max_gap_ + 1);
+      if (max_gap_ && !refused_) wait_ = random_() % (max_gap_ + 1);
+      if (!unstarted_.empty() && unstarted_.back().index == current_) {
+        Pending& pending = unstarted_.back();
+        ++pending.cells;
+        if (pending.ready_cycle == UINT64_MAX && (pending.cells >= 2 || last)) pending.ready_cycle = cycle_;
+      }
     }
 
     if (express_) {
@@ -151,6 +220,7 @@ class CellSource {
       top.emac_frame_len = frame_len;
       top.emac_src_port = CPU_PORT;
       top.emac_meta = meta;
+      top.emac_tclass = valid && !abort ? offered[current_].tclass : 0;
       for (int word = 0; word < 16; ++word) top.emac_data[word] = data[word];
     } else {
       top.pmac_valid = valid;
@@ -161,6 +231,7 @@ class CellSource {
       top.pmac_frame_len = frame_len;
       top.pmac_src_port = CPU_PORT;
       top.pmac_meta = meta;
+      top.pmac_tclass = valid && !abort ? offered[current_].tclass : 0;
       for (int word = 0; word < 16; ++word) top.pmac_data[word] = data[word];
     }
   }
@@ -179,6 +250,21 @@ class CellSource {
   unsigned stall_cell_ = 0;
   unsigned stall_left_ = 0;
   std::mt19937 random_;
+  struct Pending {
+    size_t index;
+    uint64_t ready_cycle;
+    unsigned cells;
+  };
+  std::deque<Pending> unstarted_;  // first cell driven, not started
+  uint64_t starts_ = 0;
+  uint64_t refusals_ = 0;
+  uint64_t stray_starts_ = 0;
+  bool wait_for_start_ = false;
+  bool refused_ = false;
+  unsigned abort_delay_ = 0;
+  unsigned refusal_tail_ = 0;
+  std::mt19937 tail_random_;
+  uint64_t cycle_ = 0;
 };
 
 struct TxEventCounts {
@@ -211,6 +297,7 @@ class Bench {
     top_->preempt_active = 0;
     top_->add_frag_size = 0;
     top_->hold = 0;
+    top_->start_ok = 3;
     top_->verify_req = 0;
     top_->response_req = 0;
     top_->send_remote_fault = 0;
@@ -246,6 +333,7 @@ class Bench {
     top_->preempt_active = 0;
     top_->add_frag_size = 0;
     top_->hold = 0;
+    top_->start_ok = 3;
     top_->send_remote_fault = 0;
     verify_pulse_ = false;
     response_pulse_ = false;
@@ -255,6 +343,8 @@ class Bench {
     offered_base_ = 0;
     done_base_[0] = emac_.dones();
     done_base_[1] = pmac_.dones();
+    start_base_[0] = emac_.starts();
+    start_base_[1] = pmac_.starts();
     rx_ = MmReceiver();
     words_.clear();
     error_tail_cycles_.clear();
@@ -268,6 +358,15 @@ class Bench {
     resets_ = 0;
     wire_starts_.clear();
     two_step_entries_.clear();
+    word_ps_.clear();
+    started_.clear();
+    header_cycles_.clear();
+    emac_start_cycles_.clear();
+    emac_permit_off_.clear();
+    samples_.clear();
+    spans_.clear();
+    busy_before_ = false;
+    check_reports_ = false;
     stamps_locked_ = 0;
     stamps_uncertain_ = 0;
     stamp_worst_ = 0.0;
@@ -284,6 +383,10 @@ class Bench {
     rx_.check_transmit_rules(true, value);
   }
   void set_hold(bool hold) { top_->hold = hold; }
+  // Start permits of the eMAC (bit 0) and pMAC (bit 1) streams
+  void set_start_ok(unsigned bits) { top_->start_ok = bits & 3u; }
+  // Checks the frame lead, the wait reports and the sent octets against the pins at report.
+  void check_reports() { check_reports_ = true; }
   void set_tx_enable(bool enable) { top_->tx_enable = enable; }
   void set_remote_fault(bool send) { top_->send_remote_fault = send; }
   void pulse_verify() { verify_pulse_ = true; }
@@ -300,6 +403,8 @@ class Bench {
     }
     done_base_[0] = emac_.dones();
     done_base_[1] = pmac_.dones();
+    start_base_[0] = emac_.starts();
+    start_base_[1] = pmac_.starts();
     offered_base_ = offered_.size();
   }
   void reset_xgmii(unsigned cycles = RESET_CYCLES) {
@@ -327,10 +432,10 @@ class Bench {
   // Assertions of the bound checkers, on from the start.
   void set_assertions(bool on) { context_->assertOn(on); }
 
-  size_t offer(const Frame& frame, bool express) {
+  size_t offer(const Frame& frame, bool express, unsigned tclass = 0) {
     std::vector<uint8_t> expect = frame.octets;
     if (expect.size() < MIN_FRAME_OCTETS - 4) expect.resize(MIN_FRAME_OCTETS - 4, 0);
-    offered_.push_back({frame, expect, express, false, false});
+    offered_.push_back({frame, expect, express, false, false, tclass & 7u});
     (express ? emac_ : pmac_).offer(offered_.size() - 1);
     return offered_.size() - 1;
   }
@@ -477,6 +582,119 @@ class Bench {
       expect(events_.response_sent == rx_.counters().response, "response_sent events");
     }
     expect(emac_.credits() == TX_CELL_CREDITS && pmac_.credits() == TX_CELL_CREDITS, "credits returned");
+    expect(emac_.starts() - start_base_[0] == emac_.dones() - done_base_[0] &&
+               pmac_.starts() - start_base_[1] == pmac_.dones() - done_base_[1],
+           "one start for every done, eMAC " + std::to_string(emac_.starts() - start_base_[0]) + " and pMAC " +
+               std::to_string(pmac_.starts() - start_base_[1]) + " starts");
+    expect(emac_.stray_starts() == 0 && pmac_.stray_starts() == 0, "no start without a frame delivered");
+  }
+
+  // Pins time of the octet at a wire position (8 octets a word, 0.8 ns an octet).
+  uint64_t pin_ps(uint64_t position) const {
+    uint64_t word = position / 8;
+    if (word >= word_ps_.size()) return UINT64_MAX;
+    return word_ps_[word] + (position % 8) * 800;
+  }
+
+  // Lead of every frame start to its /S/ on the pins, the wait reports against the end of
+  // the mPacket in progress on the pins, and the sent octets of each mPacket of a class.
+  void check_reports_against_pins() {
+    const std::vector<MpacketRecord>& records = rx_.mpackets();
+    // LEAD
+    std::vector<size_t> frame_records;
+    for (size_t index = 0; index < records.size(); ++index) {
+      if (records[index].smd == SmdKind::E || records[index].smd == SmdKind::S) frame_records.push_back(index);
+    }
+    expect(frame_records.size() == started_.size(),
+           "frame starts " + std::to_string(started_.size()) + ", frame headers on the wire " +
+               std::to_string(frame_records.size()));
+    uint64_t worst_lead = 0;
+    for (size_t index = 0; index < std::min(frame_records.size(), started_.size()); ++index) {
+      uint64_t pins = pin_ps(records[frame_records[index]].start_position);
+      uint64_t lead = pins - started_[index].edge_ps;
+      worst_lead = std::max(worst_lead, lead);
+    }
+    std::printf("  worst lead from a start to its /S/ on the pins %.1f ns over %zu frames\n", worst_lead / 1000.0,
+                started_.size());
+    expect(worst_lead <= TX_LEAD_PS, "lead " + std::to_string(worst_lead) + " ps above TX_LEAD_NS");
+
+    // WAIT
+    std::vector<bool> pmac_open(records.size() + 1, false);
+    for (size_t index = 0; index < records.size(); ++index) {
+      bool open = pmac_open[index];
+      if (records[index].smd == SmdKind::S || records[index].smd == SmdKind::C) open = records[index].ends_mcrc;
+      pmac_open[index + 1] = open;
+    }
+    int64_t slack[2] = {INT64_MAX, INT64_MAX};
+    uint64_t checked[2] = {0, 0};
+    for (const WaitSample& sample : samples_) {
+      if (sample.cycle < 2) continue;
+      size_t count = static_cast<size_t>(
+          std::upper_bound(header_cycles_.begin(), header_cycles_.end(), sample.cycle - 2) - header_cycles_.begin());
+      if (count == 0 || count > records.size() || !records[count - 1].terminated) continue;
+      const MpacketRecord& last = records[count - 1];
+      uint64_t gap_end = last.end_position + 15;
+      if (count < records.size() && records[count].start_position <= gap_end) gap_end = records[count].start_position;
+      uint64_t pins = pin_ps(gap_end);
+      if (pins == UINT64_MAX) continue;
+      for (int stream = 0; stream < 2; ++stream) {
+        if (stream == 1 && pmac_open[count]) continue;
+        if (stream == 0 && (sample.emac_ready_since == UINT64_MAX || sample.emac_ready_since + 3 > sample.cycle)) continue;
+        // An express frame without its permit requests no cut, so the eMAC figure holds
+        // only while the permit stays set until the frame starts.
+        if (stream == 0) {
+          auto next = std::lower_bound(emac_start_cycles_.begin(), emac_start_cycles_.end(), sample.cycle);
+          if (next == emac_start_cycles_.end()) continue;
+          auto off = std::lower_bound(emac_permit_off_.begin(), emac_permit_off_.end(), sample.cycle - 3);
+          if (off != emac_permit_off_.end() && *off <= *next) continue;
+        }
+        uint64_t bound = sample.edge_ps + TX_LEAD_PS + uint64_t(sample.wait[stream]) * 800;
+        slack[stream] = std::min(slack[stream], int64_t(bound) - int64_t(pins));
+        ++checked[stream];
+      }
+    }
+    for (int stream = 0; stream < 2; ++stream) {
+      const char* name = stream ? "pMAC" : "eMAC";
+      if (checked[stream]) {
+        std::printf("  %s wait: %llu cycles checked, least slack %.1f ns\n", name,
+                    static_cast<unsigned long long>(checked[stream]), slack[stream] / 1000.0);
+      }
+      expect(checked[stream] == 0 || slack[stream] >= 0,
+             std::string(name) + " wait below the true wait by " + std::to_string(-slack[stream]) + " ps");
+    }
+
+    // SENT OCTETS
+    std::vector<std::pair<unsigned, uint64_t>> wire;  // class and octets from /S/ to /T/
+    size_t frame_index = 0;
+    unsigned pmac_class = 0;
+    for (const MpacketRecord& record : records) {
+      if (record.smd == SmdKind::V || record.smd == SmdKind::R || record.smd == SmdKind::Error) continue;
+      unsigned tclass = pmac_class;
+      if (record.smd != SmdKind::C) {
+        if (frame_index >= started_.size()) break;
+        tclass = offered_[started_[frame_index++].index].tclass;
+        if (record.smd == SmdKind::S) pmac_class = tclass;
+      }
+      wire.push_back({tclass, record.end_position - record.start_position + 1});
+    }
+    expect(wire.size() == spans_.size(), "sent reports " + std::to_string(spans_.size()) + ", mPackets of a class " +
+                                             std::to_string(wire.size()));
+    uint64_t totals[8] = {};
+    unsigned wrong = 0;
+    for (size_t index = 0; index < std::min(wire.size(), spans_.size()); ++index) {
+      totals[spans_[index].tclass] += spans_[index].octets;
+      bool ok = spans_[index].tclass == wire[index].first && spans_[index].octets >= wire[index].second + 8 &&
+                spans_[index].octets <= wire[index].second + 14 && !spans_[index].class_changed;
+      if (!ok && wrong++ < 3) {
+        fail("mPacket " + std::to_string(index) + " of class " + std::to_string(wire[index].first) + ", " +
+             std::to_string(wire[index].second) + " octets /S/ to /T/, reported class " +
+             std::to_string(spans_[index].tclass) + " with " + std::to_string(spans_[index].octets) + " octets");
+      }
+    }
+    if (!wrong) ++passed_;
+    std::printf("  sent octets by class:");
+    for (unsigned tclass = 0; tclass < 8; ++tclass) std::printf(" %llu", static_cast<unsigned long long>(totals[tclass]));
+    std::printf("\n");
   }
 
   // Counts the test in the totals unless it is one run of a sweep.
@@ -526,6 +744,10 @@ class Bench {
   int report(bool counted = true) {
     if (!counted) return failed_;
     check_two_step();
+    if (check_reports_) {
+      expect(resets_ == 0, "reports are checked only in runs without resets");
+      check_reports_against_pins();
+    }
     if (stamps_locked_ || stamps_uncertain_) {
       std::printf("  two-step stamps: %llu locked, worst %.3f ns from the model, %llu uncertain\n",
                   static_cast<unsigned long long>(stamps_locked_), stamp_worst_,
@@ -555,8 +777,14 @@ class Bench {
   void core_edge() {
     // sample what this edge sees
     if (top_->core_rst_n) {
-      emac_.sample(top_->emac_credit, top_->emac_done);
-      pmac_.sample(top_->pmac_credit, top_->pmac_done);
+      // A core reset asked for between edges takes effect one edge later, and the streams
+      // have already started over, so starts and refusals of that last cycle are not theirs.
+      bool owned = core_reset_left_ == 0;
+      long emac_started = emac_.sample(top_->emac_credit, top_->emac_done, owned && top_->emac_start,
+                                       owned && top_->emac_refuse, offered_);
+      long pmac_started = pmac_.sample(top_->pmac_credit, top_->pmac_done, owned && top_->pmac_start,
+                                       owned && top_->pmac_refuse, offered_);
+      sample_reports(emac_started, pmac_started);
       if (top_->ev_frame_end) {
         if (top_->ev_express) {
           ++events_.express_frames;
@@ -586,6 +814,8 @@ class Bench {
     top_->core_clk = 1;
     top_->eval();
     ++core_cycles_;
+    emac_.set_cycle(core_cycles_);
+    pmac_.set_cycle(core_cycles_);
     core_edge_ps_ = clocks_.now();
     core_time_edge(running);
 
@@ -615,6 +845,7 @@ class Bench {
     for (unsigned lane = 0; lane < 8; lane += 4) {
       if (word.is_ctrl(lane) && word.octet(lane) == XGMII_START) start_word_ps_ = clocks_.now() - XGMII_PERIOD_PS;
     }
+    word_ps_.push_back(clocks_.now() - XGMII_PERIOD_PS);
     idle_words_ = word.is_idle() ? idle_words_ + 1 : 0;
     if (word.ctrl == 0xFF && (word.data & 0xFFFF) == (XGMII_ERROR | (XGMII_TERM << 8))) {
       error_tail_cycles_.push_back(core_cycles_);
@@ -626,6 +857,40 @@ class Bench {
     top_->xgmii_tx_rst_n = xgmii_reset_left_ == 0;
     top_->xgmii_tx_clk = 0;
     top_->eval();
+  }
+
+  // Starts, refusals, headers, wait reports and sent octets of the cycle that ends at this
+  // edge, which began at the edge before.
+  void sample_reports(long emac_started, long pmac_started) {
+    uint64_t cycle = core_cycles_;
+    bool ready = top_->tx_ready;
+    for (int stream = 0; stream < 2; ++stream) {
+      bool start = stream ? top_->pmac_start : top_->emac_start;
+      bool refuse = stream ? top_->pmac_refuse : top_->emac_refuse;
+      bool permit = (top_->start_ok >> stream) & 1;
+      const char* name = stream ? "pMAC" : "eMAC";
+      if (start && ready && !permit) fail(std::string(name) + " frame started without its permit");
+      if (refuse && permit) fail(std::string(name) + " frame refused with its permit");
+    }
+    if (emac_started >= 0) started_.push_back({static_cast<size_t>(emac_started), core_edge_ps_});
+    if (pmac_started >= 0) started_.push_back({static_cast<size_t>(pmac_started), core_edge_ps_});
+    if (top_->emac_start || top_->pmac_start) header_cycles_.push_back(cycle);
+    if (top_->emac_start) emac_start_cycles_.push_back(cycle);
+    if (!(top_->start_ok & 1)) emac_permit_off_.push_back(cycle);
+    if (top_->ev_fragment || top_->ev_verify_sent || top_->ev_response_sent) header_cycles_.push_back(cycle - 1);
+    if (check_reports_) {
+      samples_.push_back({cycle, core_edge_ps_, {static_cast<unsigned>(top_->wait_emac), static_cast<unsigned>(top_->wait_pmac)},
+                          emac_.ready_since()});
+    }
+    if (top_->sent_busy) {
+      if (!busy_before_) spans_.push_back({static_cast<unsigned>(top_->sent_class), 0, false});
+      SentSpan& span = spans_.back();
+      span.octets += top_->sent_octets;
+      if (span.tclass != top_->sent_class) span.class_changed = true;
+    } else if (top_->sent_octets) {
+      fail("sent octets outside a busy span");
+    }
+    busy_before_ = top_->sent_busy;
   }
 
   // The model's time after a core edge, and the mark it drives onto the time bus.
@@ -707,6 +972,31 @@ class Bench {
     unsigned tag;
     uint64_t stamp;
   };
+  struct StartRecord {
+    size_t index;     // offered frame
+    uint64_t edge_ps;  // core edge that began the start cycle
+  };
+  struct WaitSample {
+    uint64_t cycle;
+    uint64_t edge_ps;
+    unsigned wait[2];
+    uint64_t emac_ready_since;
+  };
+  struct SentSpan {
+    unsigned tclass;
+    uint64_t octets;
+    bool class_changed;
+  };
+  std::vector<uint64_t> word_ps_;  // launch time of each word on the pins
+  std::vector<StartRecord> started_;
+  std::vector<uint64_t> header_cycles_;
+  std::vector<uint64_t> emac_start_cycles_;
+  std::vector<uint64_t> emac_permit_off_;
+  std::vector<WaitSample> samples_;
+  std::vector<SentSpan> spans_;
+  bool busy_before_ = false;
+  bool check_reports_ = false;
+  uint64_t start_base_[2] = {0, 0};
 
   double core_time_ = 0.0;
   double time_history_[3] = {0.0, 0.0, 0.0};
@@ -862,6 +1152,7 @@ void test_preempt_random(uint32_t seed, unsigned add_frag_size) {
   std::mt19937 random(seed);
   bench.set_preempt(true);
   bench.set_add_frag_size(add_frag_size);
+  bench.check_reports();
   bench.run_core(20);
   uint32_t number = 0;
   for (unsigned index = 0; index < 120; ++index) bench.offer(tagged_frame(64 + random() % 1459, false, ++number), false);
@@ -889,6 +1180,126 @@ void test_preempt_random(uint32_t seed, unsigned add_frag_size) {
   bench.expect(bench.receiver().counters().assembly_ok > 0, "some frames were cut");
   bench.expect(bench.events().holds == hold_rises, "hold events " + std::to_string(bench.events().holds) +
                                                        ", HOLD rose " + std::to_string(hold_rises) + " times");
+  bench.report();
+}
+
+// FRAME STARTS AND REPORTS
+// Frames on both streams while the start permits of the two streams flip at random. A
+// refused frame is given back and offered again at once, as the buffer manager does, so
+// every frame must still reach the wire once, in order, with one start and one done.
+void test_refusals(const std::string& name, uint32_t seed, unsigned min_octets, unsigned max_octets,
+                   unsigned refusal_tail, bool preempt) {
+  Bench bench(name);
+  std::mt19937 random(seed);
+  bench.set_preempt(preempt);
+  bench.check_reports();
+  for (bool express : {true, false}) {
+    bench.source(express).set_wait_for_start(true);
+    bench.source(express).set_refusal_tail(refusal_tail, seed + (express ? 1 : 2));
+  }
+  bench.run_core(20);
+  uint32_t number = 0;
+  for (unsigned index = 0; index < 80; ++index) {
+    bool express = random() % 3 == 0;
+    unsigned size = min_octets + random() % (max_octets - min_octets + 1);
+    bench.offer(tagged_frame(size, express, ++number), express, express ? 4 + random() % 4 : random() % 4);
+  }
+  unsigned permits = 3;
+  bench.on_core_cycle([&] {
+    if (random() % 150 == 0) permits ^= 1u;
+    if (random() % 250 == 0) permits ^= 2u;
+    bench.set_start_ok(permits);
+  });
+  bench.run_core(120000);
+  bench.on_core_cycle(nullptr);
+  bench.set_start_ok(3);
+  bench.drain();
+  bench.check_traffic();
+  uint64_t refusals = bench.source(true).refusals() + bench.source(false).refusals();
+  std::printf("  refusals: %llu eMAC, %llu pMAC\n", static_cast<unsigned long long>(bench.source(true).refusals()),
+              static_cast<unsigned long long>(bench.source(false).refusals()));
+  bench.expect(bench.source(true).refusals() > 0 && bench.source(false).refusals() > 0, "both streams refused");
+  bench.expect(bench.source(true).starts() + bench.source(false).starts() == 80,
+               "one start for each of the 80 frames, after " + std::to_string(refusals) + " refusals");
+  bench.expect(bench.events().aborted == 0, "a refusal is no aborted frame");
+  bench.report();
+}
+
+// HOLD rises while a pMAC frame is refused and its cells are still being dropped. No pMAC
+// frame may start until HOLD falls, and then the refused frame goes first.
+void test_refusal_hold() {
+  Bench bench("refusal_hold");
+  bench.set_preempt(true);
+  bench.check_reports();
+  bench.source(false).set_wait_for_start(true);
+  bench.source(false).set_refusal_tail(3, 5);
+  bench.run_core(20);
+  bench.set_start_ok(1);
+  bench.offer(tagged_frame(600, false, 1), false, 2);
+  bench.offer(tagged_frame(300, false, 2), false, 3);
+  bench.run_until([&] { return bench.source(false).refusals() > 0; }, 200);
+  bench.set_hold(true);
+  bench.set_start_ok(3);
+  uint64_t held_from = bench.core_cycles();
+  bench.offer(tagged_frame(200, true, 3), true, 6);
+  bench.run_core(400);
+  bench.expect(bench.source(false).starts() == 0, "no pMAC start while HOLD is high");
+  bench.expect(bench.source(true).starts() == 1, "the express frame starts under HOLD");
+  bench.set_hold(false);
+  bench.drain();
+  bench.check_traffic();
+  std::printf("  pMAC refusals %llu, HOLD for %llu cycles\n",
+              static_cast<unsigned long long>(bench.source(false).refusals()),
+              static_cast<unsigned long long>(bench.core_cycles() - held_from));
+  bench.expect(bench.source(false).refusals() >= 1, "the pMAC frame was refused");
+  bench.report();
+}
+
+// Frames delivered to both streams while nothing may start, then dropped by an abort beat.
+// They never started, so they give no done and no aborted event, and they are sent once
+// when the streams offer them again.
+void test_abort_unstarted() {
+  Bench bench("abort_unstarted");
+  bench.check_reports();
+  bench.run_core(20);
+  bench.set_tx_enable(false);
+  bench.offer(tagged_frame(200, true, 1), true, 5);
+  bench.offer(tagged_frame(90, false, 2), false, 1);
+  bench.offer(tagged_frame(150, false, 3), false, 1);
+  bench.run_core(100);
+  uint64_t dones = bench.source(true).dones() + bench.source(false).dones();
+  bench.abort_stream(true);
+  bench.abort_stream(false);
+  bench.run_core(50);
+  bench.expect(bench.source(true).dones() + bench.source(false).dones() == dones, "no done for unstarted frames");
+  bench.expect(bench.events().aborted == 0, "no aborted event for unstarted frames");
+  bench.set_tx_enable(true);
+  bench.drain();
+  bench.check_traffic();
+  bench.report();
+}
+
+// Express frames at random times against back-to-back pMAC frames of every class, with
+// preemption on, and express frames back to back so that the transmit FIFO stays full.
+void test_reports(uint32_t seed, unsigned add_frag_size) {
+  Bench bench("reports_afs" + std::to_string(add_frag_size));
+  std::mt19937 random(seed);
+  bench.set_preempt(true);
+  bench.set_add_frag_size(add_frag_size);
+  bench.check_reports();
+  bench.run_core(20);
+  uint32_t number = 0;
+  for (unsigned index = 0; index < 100; ++index) {
+    bench.offer(tagged_frame(64 + random() % 1459, false, ++number), false, random() % 4);
+  }
+  for (unsigned index = 0; index < 30; ++index) bench.offer(tagged_frame(64 + random() % 1459, true, ++number), true, 7);
+  bench.on_core_cycle([&] {
+    if (random() % 250 == 0) bench.offer(tagged_frame(64 + random() % 400, true, ++number), true, 4 + random() % 4);
+  });
+  bench.run_core(120000);
+  bench.on_core_cycle(nullptr);
+  bench.drain();
+  bench.check_traffic();
   bench.report();
 }
 
@@ -2172,6 +2583,12 @@ std::vector<Test> tests(bool sweep) {
       {"underrun_express_400", [] { test_underrun(true, 400); }},
       {"underrun_express_404", [] { test_underrun(true, 404); }},
       {"underrun_pmac_600", [] { test_underrun(false, 600); }},
+      {"refusal_held_abort_next", [] { test_refusals("refusal_held_abort_next", 21, 64, 256, 0, false); }},
+      {"refusal_cells_arriving", [] { test_refusals("refusal_cells_arriving", 22, 300, 1518, 3, true); }},
+      {"refusal_hold", test_refusal_hold},
+      {"abort_unstarted", test_abort_unstarted},
+      {"reports_afs0", [] { test_reports(31, 0); }},
+      {"reports_afs3", [] { test_reports(32, 3); }},
   };
   if (sweep) {
     for (uint32_t seed = 100; seed < 140; ++seed) {

@@ -19,9 +19,12 @@ module kt_tx_mm_tb_top
     input  logic [         LEN_W-1:0] emac_frame_len,
     input  logic [        PORT_W-1:0] emac_src_port,
     input  logic [        WORD_W-1:0] emac_meta,
+    input  logic [       CLASS_W-1:0] emac_tclass,
     input  logic [        CELL_W-1:0] emac_data,
     output logic                      emac_credit,
     output logic                      emac_done,
+    output logic                      emac_start,
+    output logic                      emac_refuse,
     // pMAC stream
     input  logic                      pmac_valid,
     input  logic                      pmac_abort,
@@ -31,9 +34,12 @@ module kt_tx_mm_tb_top
     input  logic [         LEN_W-1:0] pmac_frame_len,
     input  logic [        PORT_W-1:0] pmac_src_port,
     input  logic [        WORD_W-1:0] pmac_meta,
+    input  logic [       CLASS_W-1:0] pmac_tclass,
     input  logic [        CELL_W-1:0] pmac_data,
     output logic                      pmac_credit,
     output logic                      pmac_done,
+    output logic                      pmac_start,
+    output logic                      pmac_refuse,
     // port control
     input  logic                      tx_enable,
     input  logic                      preempt_active,
@@ -43,6 +49,13 @@ module kt_tx_mm_tb_top
     input  logic                      send_remote_fault,
     input  logic                      hold,
     output logic                      tx_ready,
+    // scheduler
+    input  logic [               1:0] start_ok,
+    output logic [           LEN_W:0] wait_emac,
+    output logic [           LEN_W:0] wait_pmac,
+    output logic                      sent_busy,
+    output logic [       CLASS_W-1:0] sent_class,
+    output logic [       BYTES_W-1:0] sent_octets,
     // events
     output logic                      ev_frame_end,
     output logic                      ev_express,
@@ -92,11 +105,13 @@ module kt_tx_mm_tb_top
   assign emac_if.frame_len = emac_frame_len;
   assign emac_if.src_port = emac_src_port;
   assign emac_if.meta = emac_meta;
-  assign emac_if.tclass = '0;
+  assign emac_if.tclass = emac_tclass;
   assign emac_if.reason = RSN_FORWARD;
   assign emac_if.data = emac_data;
   assign emac_credit = emac_if.credit;
   assign emac_done = emac_if.done;
+  assign emac_start = emac_if.start;
+  assign emac_refuse = emac_if.refuse;
 
   assign pmac_if.valid = pmac_valid;
   assign pmac_if.abort = pmac_abort;
@@ -106,11 +121,13 @@ module kt_tx_mm_tb_top
   assign pmac_if.frame_len = pmac_frame_len;
   assign pmac_if.src_port = pmac_src_port;
   assign pmac_if.meta = pmac_meta;
-  assign pmac_if.tclass = '0;
+  assign pmac_if.tclass = pmac_tclass;
   assign pmac_if.reason = RSN_FORWARD;
   assign pmac_if.data = pmac_data;
   assign pmac_credit = pmac_if.credit;
   assign pmac_done = pmac_if.done;
+  assign pmac_start = pmac_if.start;
+  assign pmac_refuse = pmac_if.refuse;
 
   // PORT CONTROL
   assign mm_if.tx_enable = tx_enable;
@@ -120,7 +137,12 @@ module kt_tx_mm_tb_top
   assign mm_if.response_req = response_req;
   assign mm_if.send_remote_fault = send_remote_fault;
   assign mm_if.hold = hold;
-  assign mm_if.start_ok = 2'b11;
+  assign mm_if.start_ok = start_ok;
+  assign wait_emac = mm_if.wait_octets[0];
+  assign wait_pmac = mm_if.wait_octets[1];
+  assign sent_busy = mm_if.sent_busy;
+  assign sent_class = mm_if.sent_class;
+  assign sent_octets = mm_if.sent_octets;
   assign mm_if.rx_enable = 1'b0;
   assign tx_ready = mm_if.tx_ready;
 
