@@ -428,9 +428,17 @@ Synthesized alone for ASAP7 at the slow corner, with 500 ps of input and output 
 unit has 12,356 cells, 3,944 of them flops, and meets the 2,778 ps clock with 137 ps to
 spare by the synthesis estimate. The longest path is the reset fanout to the entry queue.
 These figures were taken before the second metadata beat, the wider cell slots, the
-time window and the timed apply were added, and have not been measured again. The timed
-apply adds 506 flops by count of its registers. The unit's layout on the
-current RTL meets both corners (``make pnr-kt_host``, ``doc/layout.rst``).
+time window and the timed apply were added. The unit's layout met both corners before the
+timed apply (``make pnr-kt_host``, ``doc/layout.rst``), and has not been run since.
+
+The synthesis step of that layout (``make pnr-synth-kt_host``) was run on the RTL with the
+timed apply and the CPU sink's start, with the time bus inputs given half the period like
+the other unit inputs. It gives 18,667 cells, 4,835 of them registers. With ideal clocks
+the worst path misses by 88 ps, and it runs from ``cpu_stream_first`` straight to the
+``cpu_stream_start`` output, which the half-period budgets on both ports leave no time
+for. The other 19 worst paths keep 52 ps and start at ``cpu_stream_valid``, so every path
+of the timed apply keeps at least 52 ps. The timed apply adds 506 flops by count of its
+registers.
 
 Limits
 ------

@@ -15,7 +15,7 @@ set_clock_uncertainty -hold 10 [all_clocks]
 # a path that runs straight through a unit from input to output has no time left.
 set unit_max [expr {0.5 * $core_period}]
 set unit_min 40
-set unit_inputs [get_ports -filter "direction == input" {*_regs_* cpu_inject_* cpu_stream_* bm_init_done port_up port_enabled}]
+set unit_inputs [get_ports -filter "direction == input" {*_regs_* cpu_inject_* cpu_stream_* time_bus_* bm_init_done port_up port_enabled}]
 set unit_outputs [get_ports -filter "direction == output" {*_regs_* cpu_inject_* cpu_stream_* bm_init_done port_up port_enabled}]
 set_input_delay -max $unit_max -clock core_clk $unit_inputs
 set_input_delay -min $unit_min -clock core_clk $unit_inputs
