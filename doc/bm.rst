@@ -73,7 +73,7 @@ Ports
    * - ``sched``
      - ``kt_sched_if.bm``
      -
-     - Queue state and dequeues of the egress scheduler.
+     - Queue state, picks, starts and refusals with the egress scheduler.
    * - ``regs``
      - ``kt_reg_if.unit``
      -
@@ -223,7 +223,8 @@ its decision, and its remaining words are ignored.
 Cells of a frame with admitted destinations are charged to ``PORT_CELLS`` and
 ``CLASS_CELLS`` of every admitted destination. Cells written before the decision are
 charged when it arrives and later cells when they are written. The egress half releases a
-cell once per destination when its reader has read or drained it. If an admitted frame is
+cell once per destination when its reader has read or drained it for a started frame, so a
+cell read for a frame that its sink then refuses stays charged. If an admitted frame is
 dropped later (receive error or truncation), each of its cells is uncharged as it is freed
 and its reservation is returned with the first free.
 

@@ -3,10 +3,12 @@ Buffer manager, egress half
 
 ``kt_bm_egress`` holds the descriptor queues of the buffer manager and everything that reads
 frames out of the shared buffer. The top of ``kt_bm`` appends one descriptor per cycle to a
-queue, the egress scheduler dequeues one per cycle into a stream, and each stream's reader
-walks the frame's cell chain through the cell read port of ``kt_bm``, one cell read per
-cycle for all streams together. Readers free cells through a per-cell reference count, and
-a port whose link is down drains its queues through the same readers without reading data.
+queue, the egress scheduler picks the head frame of a queue for a stream, and each stream's
+reader walks the frame's cell chain through the cell read port of ``kt_bm``, one cell read
+per cycle for all streams together. A picked frame stays at the head of its queue until its
+sink starts it, and a sink may refuse it instead (commit at start, ``doc/sched.rst``).
+Readers free cells through a per-cell reference count, and a port whose link is down drains
+its queues through the same readers without reading data.
 
 The unit is built from these modules:
 
@@ -16,7 +18,8 @@ The unit is built from these modules:
    * - Module
      - Contents
    * - ``kt_bm_egress``
-     - Read pipeline, stream outputs, frame-done merge, link state
+     - Read pipeline, stream outputs, pops, frees of held cells, frame-done merge, link
+       state
    * - ``kt_bm_eg_queues``
      - Queue registers, descriptor RAM and next RAM
    * - ``kt_bm_eg_desc_free``
@@ -62,8 +65,10 @@ with ``NUM_DESC`` words. The descriptor holds what a reader needs for the whole 
 
 Each queue keeps in registers its count, the number and full contents of its head
 descriptor, the number of the second descriptor and the number of the tail. The head
-contents give the scheduler ``queue_head_len`` without a RAM read, and a dequeue hands the
-head contents to the reader in the same cycle.
+contents give the scheduler ``queue_head_len`` without a RAM read, and a pick hands them
+to the reader in the same cycle (the peek). The queue is not changed by a pick. Its head
+leaves only with a pop, which the reader issues when the frame starts. Below, a dequeue
+means such a pop.
 
 An append takes a free descriptor number and acts by the depth of the queue, where a
 dequeue of the same queue in the same cycle is already taken off:
@@ -112,14 +117,62 @@ Readers
 
 Each stream has a reader: ``2p`` for the eMAC stream of port ``p``, ``2p+1`` for
 its pMAC stream and ``2 * NUM_PORTS`` for the CPU. A reader holds the current frame (next
-cell, cells left to read, descriptor fields) and one dequeued next frame.
+cell, cells left to read, descriptor fields) and one picked next frame.
 
-``stream_want`` is high while the next slot is empty and the reader is idle or has at most
-two reads left on its current frame. A dequeue loads the current frame if the reader is
-idle or issues its last read in that cycle, and the next slot otherwise. When the last read
-of a frame is issued, the next frame moves up at once. Its first cell comes from the
-descriptor and can be read in the next grant without waiting for the link of the frame
-before.
+A picked frame is *tentative* until the sink answers with ``start`` or ``refuse`` on the
+cell interface. The reader reads its cells as credit allows, but these reads are neither
+counted nor freed, and the reader keeps their cell numbers in a list of
+``TX_CELL_CREDITS`` entries. A stream has at most one tentative frame.
+
+``stream_want`` is high when all of these hold:
+
+* no frame is tentative,
+* no pop is pending,
+* the next slot is empty,
+* the reader is idle or has at most two reads left on its current frame.
+
+A pick loads the current frame if the reader is idle or issues its last read in that
+cycle, and the next slot otherwise. When the last read of a frame is issued, the next frame
+moves up at once. Its first cell comes from the descriptor and can be read in the next
+grant without waiting for the link of the frame before. A tentative frame stays tentative
+after its last read until the sink decides.
+
+Start
+-----
+
+``start`` and ``refuse`` are sampled at the clock edge. On ``start`` the frame is
+confirmed:
+
+* The reader raises its pending pop. Pops of several streams can be pending at once and
+  the queues take one per cycle, so they are served lowest stream first, one per cycle.
+  The choice is registered, so that the queues see the pop from flops.
+  ``sched.frame_start`` of the stream pulses in the cycle its pop is issued, at the
+  earliest two cycles after ``start``. The pending pop clears with the issue.
+* The cells in the list are counted in read order. A cell of a frame with fan-out 1 is
+  freed and released in a cycle when no counted read is in P2, so that the free and
+  release outputs are idle. When none of P0 to P2 holds a read that leaves such a gap, the
+  arbiter grants nothing for one cycle to make one. A cell of a larger fan-out takes a
+  count-only read through the arbiter, which reads no RAM of ``kt_bm`` and returns no link,
+  and the reference count logic handles it as any read. These reads go before the
+  stream's data reads.
+* Later reads of the frame are counted and freed as usual.
+
+The next tentative frame reads only once the list is empty.
+
+Refusal
+-------
+
+On ``refuse`` the reader issues no further read of the frame, waits until its reads in
+flight have reached the sink and sends one abort beat (``valid`` with ``abort``). The sink
+drops every cell of the frame up to and including that beat and returns their credits. In
+the cycle after the beat the reader drops the frame and its list, and pulses
+``sched.frame_refused``. The queue and the cells are untouched, so the frame is picked
+again later. A refusal costs one fetch of at most ``TX_CELL_CREDITS`` cells.
+
+The sink may still start the frame in the cycle the abort beat reaches it, because the
+sink of the transmit MAC Merge decides from registered state. The reader therefore gives
+the frame back only in the cycle after the beat, and a ``start`` in the beat's cycle
+confirms it.
 
 A reader asks for a read when it has the cell number and, for a data read, a credit.
 Within a frame the next cell number arrives with ``rd_next``, which limits a stream to one
@@ -130,16 +183,18 @@ read at issue and gets one back with each ``credit`` pulse of the sink.
 Read arbiter and pipeline
 -------------------------
 
-The arbiter grants one of the requesting streams per cycle into a register. Express streams
+The arbiter grants one of the requesting streams per cycle into a register, except in a
+cycle held for a free of a held cell. Express streams
 (even numbers below the CPU stream) win over the others. Within each group the grant goes
 round robin from the stream after the last one granted in that group. A stream granted in
 one cycle is masked in the next, because its request does not yet show the read.
 
 In the cycle of arbitration the arbiter gives the data bank of the read it grants as a
-one-hot word (``rd_bank_next``), zero for a links-only read. ``kt_bm`` registers it and
-steers its cell write of the cycle after the read away from that bank. A requesting reader
-keeps its cell number and drain mode until its read is issued, so the bank taken at
-arbitration is the bank that is read.
+one-hot word (``rd_bank_next``), zero for a links-only or count-only read. ``kt_bm``
+registers it and steers its cell write of the cycle after the read away from that bank. A
+requesting reader keeps its cell number and drain mode until its read is issued, and it
+registers the kind of each request (data or count-only), so that the read issued with the
+grant is the one that was arbitrated.
 
 .. list-table::
    :header-rows: 1
@@ -149,14 +204,15 @@ arbitration is the bank that is read.
    * - A
      - Arbitration from the readers' registered state, ``rd_bank_next``, grant registered
    * - P0
-     - ``rd_valid``, ``rd_cell`` and ``rd_data_en`` of the granted reader. The reader takes a
-       credit and steps. The count RAM is read for a shared cell.
+     - ``rd_valid``, ``rd_cell`` and ``rd_data_en`` of the granted reader, or a count-only
+       read with ``rd_valid`` low. The reader takes a credit and steps. The count RAM is
+       read for a shared cell, unless the read is tentative.
    * - P1
      - ``kt_bm`` reads the data bank and the link RAM. The count is raised and written back.
    * - P2
      - ``kt_bm`` registers the data and the link. The meta word of a first cell arrives
        and is held for a cycle. ``free_valid``, ``release_valid`` and ``egress_drop`` are
-       driven.
+       driven, and a tentative read drives none of them.
    * - P3
      - ``rd_data`` and ``rd_next`` arrive. The link goes back to the reader.
    * - P4
@@ -169,15 +225,24 @@ frame's ``meta`` word is loaded only with a first cell.
 Latency
 -------
 
-A dequeue that reaches an idle reader with credit, and wins the arbiter at once, shows its
+A pick that reaches an idle reader with credit, and wins the arbiter at once, shows its
 first cell at the stream six cycles after ``deq_valid`` (16.7 ns at 360 MHz). With the two
 cycles from ``stream_want`` to ``deq_valid`` in the scheduler that is eight cycles. An
 express stream waits in the arbiter for at most the other express streams, one cycle each.
 
+The loop from a frame's ``start`` to the next frame's first two cells at the sink (pop,
+``stream_want``, pick, peek and reads) must stay under the 24 core cycles of a 64-octet
+frame on the wire. With a backlogged queue and a sink that starts at once, the
+testbench measures 14 cycles for 64-octet frames (one cell) and 19 cycles for 128-octet
+frames, where the second cell waits for the link of the first (``make test-bm``,
+``start_loop``).
+
 Reference counts and frees
 --------------------------
 
-A cell of a frame with fan-out 1 is freed at P2 of its read. For a larger fan-out the count
+Only counted reads reach the reference count logic: reads of started frames, drain reads
+and count-only reads. A tentative read is not seen there. A cell of a frame with fan-out 1
+is freed at P2 of its read. For a larger fan-out the count
 RAM (1R1W, ``NUM_CELLS`` words of 4 bits) is read at P0, raised by one at P1 and written
 back. When the new count equals the fan-out, the reader is the last one, the cell is freed
 and its count is written as zero. A read of a cell written back in the cycle before sees the
@@ -197,11 +262,18 @@ Link down and drain
 ``port_up`` is registered once. When a port goes down, both of its readers stop data reads
 and wait until the reads they have issued have reached the stream output. Each then sends
 one ``abort`` beat on its stream. The sink drops the frame in progress and all cells it
-holds, returns their credits, ends an open mPacket with /E/ and forgets a cut frame. From
-then on the reader drains: it reads links with ``rd_data_en`` low, needs no credit, sends
-nothing to the sink and frees through the same count logic as a transmitted cell. The
-scheduler keeps dequeuing for a down port until all of its queues are empty. The CPU
-stream does not go down.
+holds, returns their credits, ends an open mPacket with /E/ and forgets a cut frame. A
+tentative frame is given back as on a refusal, with ``frame_refused`` in the cycle after
+the beat, and its queue keeps it. From then on the reader drains: it reads links with
+``rd_data_en`` low, needs no credit, sends nothing to the sink and frees through the same
+count logic as a transmitted cell. The scheduler keeps picking for a down port until all
+of its queues are empty. In drain mode the pick is the start, so the pop is raised at once
+through the pending pop. The CPU stream does not go down.
+
+``stream_want`` does not fall at a link drop, because a pick in flight could then meet a
+reader that did not want it. A pick that arrives before the abort beat is loaded tentative
+and given back with the beat. From the cycle of the abort decision on, a pick is loaded as
+a drained start.
 
 A frame cut by the link drop (for example a 24-cell pMAC frame stopped after cell 5 while
 the sink still holds cells 6 to 8) is finished links-only. The sink reports its ``done``
@@ -209,21 +281,22 @@ and counts it as aborted. A frame whose first cell is drained does not reach the
 The reader pulses ``egress_drop`` for its port and makes its ``done`` itself at the last
 read of the frame.
 
-When the link comes back, a reader leaves drain mode only between frames. The rest of a cut
-frame is still drained, and the next frame goes out whole from its first cell. An old and
-a new frame are not spliced.
+When the link comes back, a reader leaves drain mode only when it holds no frame. The rest
+of a cut frame is still drained, and so is a frame picked in drain mode but not yet read,
+because it has already left its queue. The next frame goes out whole from its first cell.
+An old and a new frame are not spliced.
 
-Each cell read or drained gives one ``release_valid`` with the reader's port and the class
-of the queue the frame came from.
+Each counted cell, read, drained or freed from the list, gives one ``release_valid`` with
+the reader's port and the class of the queue the frame came from.
 
 Frame done
 ----------
 
 ``sched.frame_done`` is the sink's ``done`` of each stream, delayed by one register, merged
 with the done of frames drained from their first cell. This relies on the sink giving one
-``done`` for each frame whose first cell it received, sent or dropped by an abort. When
-both kinds fall in one cycle, the reader's done waits in a small count and goes out in the
-next free cycle.
+``done`` for each frame it started, sent or dropped by an abort, and none for a frame it
+refused or whose cells an abort beat dropped before its start. When both kinds fall in one
+cycle, the reader's done waits in a small count and goes out in the next free cycle.
 
 Requests that meet
 ------------------
@@ -235,10 +308,20 @@ Requests that meet
      - Outcome
    * - Append and dequeue of the same queue in one cycle
      - The append sees the depth after the dequeue (table above). Both take effect.
-   * - Dequeue of a queue in its refill cycle
+   * - Pick of a queue in its refill cycle
      - Not allowed, ``queue_nonempty`` is low. The checker flags it.
-   * - Dequeue for a stream whose next slot is full
-     - Not allowed, ``stream_want`` is low. The checker flags it.
+   * - Pick for a stream that does not want one
+     - Not allowed. The checker flags it.
+   * - Starts of several streams in one cycle
+     - Their pops are served one per cycle, lowest stream first, and each stream's
+       ``stream_want`` stays low until its pop is issued.
+   * - ``start`` in the cycle an abort beat reaches the sink
+     - The frame is started, dropped by the beat and finished with the sink's ``done``.
+   * - Link-drop abort beat in the cycle of a ``refuse``
+     - The beat gives the frame back and the reader sends a second beat for the
+       refusal.
+   * - ``start`` and a data read of the tentative frame in one cycle
+     - The read is tentative and joins the list, which is counted from the next cycle.
    * - Two readers read one shared cell in consecutive cycles
      - The second takes its count from the bypass register. Only the last reader frees it.
    * - Port goes down with reads in flight
@@ -247,6 +330,8 @@ Requests that meet
      - The abort beat is still sent, and the cut frame still drained.
    * - Sink done and a drained frame's done in one cycle
      - Both are reported, the second one cycle later.
+   * - Free of a held cell and a counted read in P2
+     - The counted read's free goes first and the held cell waits.
 
 Ports
 -----
@@ -352,18 +437,21 @@ The checkers bound to the unit assert:
   descriptor.
 - No cell is freed twice, and no cell is read unless a queued frame or a link read holds it.
 - A stream holds no more cells than its credits, and its cells follow first and last.
-- A dequeue reaches a reader only while it wants one, and a data read has a credit.
+- A pick reaches a reader only while it wants one, and a data read has a credit.
 - An abort beat comes after all reads of its stream.
 - No count passes the fan-out, and nothing is read while the count RAM is cleared.
+- The descriptor popped at a start is the one the stream peeked at its pick, and the head of
+  a refused frame's queue is still that descriptor.
+- No ``start`` or ``refuse`` comes for a stream without a tentative frame whose cells were
+  read, and never both at once.
+- No cell is freed while a stream holds it for a tentative frame, and held cells are
+  counted in the order they were read.
 
 Verification notes
 ------------------
 
-The unit testbench of ``kt_bm`` is not written yet. The egress half was run with the egress
-scheduler in a scratch testbench that models the cell RAM and link RAM of ``kt_bm`` and the
-transmit sinks, with all checkers on. It covered unicast and multicast traffic with random
-sink rates, marking changes under load, six link drops in mid-traffic, the 24-cell cut
-frame above, a throughput run at one cell per 12 cycles on seven streams, and a core reset
-in mid-traffic followed by a register read in the first cycle. Frame contents, per-queue
-order, frees and per-port accounts (sent, drained and aborted frames against appends) were
-checked against the model in the testbench.
+The egress half is tested in the buffer manager testbench (``doc/tb_bm.rst``), whose sinks
+start and refuse frames as the transmit MAC Merge does. The formal harnesses of the queues
+and the reference counts (``doc/formal.rst``) cover those two modules, which commit at
+start did not change. The readers, the pops and the frees of held cells have no proof, and
+refusals are checked only in simulation.

@@ -31,10 +31,20 @@ The testbench plays the receive MAC Merge, the classifier, the transmit side and
   modulo 16 per context. A decision can come before or after the frame's end, and after
   later frames of the context have started.
 * A sink per stream holds at most ``TX_CELL_CREDITS`` cells and returns one ``credit``
-  per cell and one ``done`` per frame. It can take cells at random, at line rate (a cell
-  of n octets leaves after n octet times, 24 more after a frame's last cell) or not at
-  all, which holds the credits. On an ``abort`` beat it drops every cell it holds,
-  returns their credits and gives one ``done`` for every frame whose first cell it saw.
+  per cell and one ``done`` per started frame. It can take cells at random, at line rate
+  (a cell of n octets leaves after n octet times, 24 more after a frame's last cell) or not
+  at all, which holds the credits. Only cells of a started frame leave.
+* The sink decides on each frame as the transmit MAC Merge does. Once the frame's first two
+  cells (or all of a shorter frame) are held and no cell of an earlier frame is left, it
+  waits a random number of cycles (up to 6 by default) and gives ``start``, or ``refuse``
+  for a set share of frames. With refusals on, it also refuses 5% of frames while only
+  their first cell is held. A frame is refused at most three times per port. After a
+  refusal it drops every cell up to the abort beat that answers it, gives no ``done`` and
+  expects the frame again. An abort beat in the cycle of the refusal pulse is taken as an
+  ordinary abort, as the transmit MAC Merge takes it.
+* On any other ``abort`` beat the sink drops every cell it holds, returns their credits and
+  gives one ``done`` for every started frame among them. A frame not yet started is given
+  back and gets no ``done``.
 * Registers are read and written through both ``kt_reg_if`` buses, and ``apply`` is
   pulsed on both for ``CFG_APPLY``. ``port_up`` is driven per test.
 
@@ -52,7 +62,7 @@ the decision are known it predicts the outcome:
 * A destination is admitted if its port is up at the decision and the model's occupancy
   of the port, and of the port and class, is below the threshold. The model charges the
   cells of every admitted copy at the decision and releases each cell as its sink
-  receives it. Tests that set a threshold between zero and ``NUM_CELLS`` space their
+  receives it, or at the start for cells that came before it. Tests that set a threshold between zero and ``NUM_CELLS`` space their
   frames so that the lag of the occupancy counts never matters.
 * A frame with a bad status or a missing end is dropped as a receive error. If its
   decision came clearly before its end and refuses it (empty mask or no admitted
@@ -74,7 +84,8 @@ be counted once in ``DROP`` of its ingress port.
 Every cell that reaches a sink is checked for its frame's length, source port, class,
 reason and every octet, and for credit use and ``first`` and ``last`` framing. A frame must
 reach only destinations of its mask (only the admitted ones when it is not loose), each at
-most once, on the stream of its queue's marking. Order is checked two ways:
+most once apart from refused copies sent again, on the stream of its queue's marking. Order
+is checked two ways:
 
 * per context, port and class, frames leave in the order they started;
 * per ingress port, port and class, no frame leaves after one that completed more than 12
@@ -199,6 +210,24 @@ take about a minute on eight cores, builds included.
      - Core reset in mid-traffic, a read of both register windows in the first cycle after
        reset, a frame start in the first cycle ``init_done`` is seen, then random traffic
        with exact outcomes and counters from zero.
+   * - ``refuse_random``
+     - 6 ports, 4,096 cells, 2 ports, 12,288 cells
+     - 60 frames per context as in ``random`` with 40% multicast, sinks refusing 25% of
+       frames after up to 12 cycles. Exact outcome of every frame, every refused copy
+       delivered in the end, and at least one refusal with every cell held, one of a
+       multicast frame, one with cells still in flight and one frame sent again.
+   * - ``refuse_link_down``
+     - 6 ports, 4,096 cells
+     - Eight rounds of random frames with 30% refused, each with one port taken down
+       while frames are in flight and brought back once its queues are empty. Copies for
+       the down port that its sink did not start are counted as drained (reason 6), cut
+       copies as aborted, and all others are delivered.
+   * - ``start_loop``
+     - 6 ports, 4,096 cells
+     - 40 frames of 64 octets, then 40 of 128 octets, backlogged in one queue of port 1
+       and released to a line-rate sink that starts each frame at once. The cycles from
+       one frame's ``start`` to the next frame's first two cells (its only cell for 64
+       octets) must stay below 24. Seed 1 gives 14 and 19 cycles.
 
 ``make test-bm-soak`` runs a random test of 5,000 frames per context at full size. It is
 not part of ``test`` and takes about three minutes. ``BM_SEED`` selects another seed for any
@@ -228,6 +257,11 @@ each test.
        ``broadcast_storm``, ``pending_fifo_full``
    * - Abort beat at a sink, cut frame completed links-only
      - ``drop_reasons``, ``multicast_link_down``
+   * - Refusal with every cell held, of a multicast frame, with cells in flight, frame
+       sent again
+     - ``refuse_random`` (counts printed at the end)
+   * - Tentative frame given back at a link drop
+     - ``refuse_link_down`` (2 on seed 1)
 
 Failing cases
 -------------
@@ -253,3 +287,5 @@ Limits
   honours the path.
 * The bench also builds with Verilator itself for line and branch coverage, but that build
   takes about 17 minutes per configuration, so it is not part of ``test-bm``.
+* A sink's ``start`` in the cycle the abort beat of a link drop reaches it is left to
+  chance, and no test counts it.

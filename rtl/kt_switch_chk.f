@@ -1,6 +1,7 @@
 rtl/common/kt_async_fifo_chk.sv
 rtl/bm/kt_bm_chk.sv
 rtl/bm/kt_bm_eg_cells_chk.sv
+rtl/bm/kt_bm_eg_commit_chk.sv
 rtl/bm/kt_bm_eg_desc_free_chk.sv
 rtl/bm/kt_bm_eg_queues_chk.sv
 rtl/bm/kt_bm_eg_reader_chk.sv

@@ -8,6 +8,7 @@ module kt_bm_eg_arbiter #(
     input logic rst_n,
     input logic [NUM_STREAMS-1:0] request,
     input logic [NUM_BANKS-1:0] request_bank[NUM_STREAMS],
+    input logic hold,  // grant nothing this cycle
     output logic grant_valid,  // registered, the read is issued in this cycle
     output logic [INDEX_W-1:0] grant_index,
     output logic [NUM_STREAMS-1:0] grant,
@@ -44,7 +45,7 @@ module kt_bm_eg_arbiter #(
   logic [  NUM_BANKS-1:0] pick_bank;
 
   // A stream granted last cycle is issuing now and has not updated its request yet.
-  assign open_request = request & ~grant_q;
+  assign open_request = hold ? '0 : request & ~grant_q;
   assign pick_express = |(open_request & EXPRESS);
   assign group        = open_request & (pick_express ? EXPRESS : ~EXPRESS);
   assign after        = pick_express ? express_after_q : other_after_q;
@@ -52,8 +53,8 @@ module kt_bm_eg_arbiter #(
   assign pick_valid   = |group;
 
   // LOWEST REQUEST AFTER THE POINTER, ELSE LOWEST
-  assign pick_set = (|upper) ? upper : group;
-  assign pick_one = pick_set & ~(pick_set - NUM_STREAMS'(1));
+  assign pick_set     = (|upper) ? upper : group;
+  assign pick_one     = pick_set & ~(pick_set - NUM_STREAMS'(1));
 
   always_comb begin
     pick_index = '0;

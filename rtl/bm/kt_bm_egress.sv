@@ -68,6 +68,8 @@ module kt_bm_egress #(
     logic                    last;
     logic                    drain;
     logic                    drop_end;
+    logic                    tentative;
+    logic                    count_only;
     logic [CELL_BYTES_W-1:0] bytes;
     logic [LEN_W-1:0]        len;
     logic [PORT_W-1:0]       src_port;
@@ -92,11 +94,18 @@ module kt_bm_egress #(
   end
 
   // QUEUES
+  // A pick only peeks at the head of its queue. The head is popped when the frame starts.
   desc_t                              append_desc;
-  desc_t                              deq_desc;
+  // The popped head is read only by the commit checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  desc_t                              pop_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  desc_t                              peek_desc;
   logic  [NUM_QUEUES-1:0][DESC_W-1:0] queue_head;
   logic                               desc_ready;
   logic                               count_ready;
+  logic                               pop_valid;
+  logic  [   QUEUE_W-1:0]             pop_queue;
 
   assign append_desc = '{
           head_cell: append_head_cell,
@@ -117,9 +126,9 @@ module kt_bm_egress #(
       .append_valid   (append_valid),
       .append_queue   (append_queue),
       .append_desc    (append_desc),
-      .deq_valid      (sched.deq_valid),
-      .deq_queue      (sched.deq_queue),
-      .deq_desc       (deq_desc),
+      .deq_valid      (pop_valid),
+      .deq_queue      (pop_queue),
+      .deq_desc       (pop_desc),
       .queue_nonempty (sched.queue_nonempty),
       .queue_head     (queue_head),
       .desc_free_count(desc_free_count),
@@ -138,31 +147,50 @@ module kt_bm_egress #(
     end
   end
 
+  // Queue numbers are below NUM_QUEUES, so the top bits of a pick's queue carry nothing here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [QUEUE_W-1:0] pick_queue;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign pick_queue = sched.deq_queue;
+  assign peek_desc  = desc_t'(queue_head[pick_queue[$clog2(NUM_QUEUES)-1:0]]);
+
   // READERS
-  logic  [NUM_STREAMS-1:0] reader_request;
-  logic  [NUM_STREAMS-1:0] reader_grant;
-  logic  [NUM_STREAMS-1:0] reader_abort;
-  logic  [NUM_STREAMS-1:0] reader_in_flight;
-  logic  [NUM_STREAMS-1:0] reader_link;
-  logic  [NUM_STREAMS-1:0] reader_credit;
-  logic  [NUM_STREAMS-1:0] reader_done;
-  read_t                   reader_read      [NUM_STREAMS];
-  logic  [  CELL_ID_W-1:0] reader_cell      [NUM_STREAMS];
-  logic  [            3:0] reader_fanout    [NUM_STREAMS];
-  logic  [  NUM_BANKS-1:0] reader_bank      [NUM_STREAMS];
-  logic                    grant_valid;
-  logic  [   STREAM_W-1:0] grant_index;
+  logic    [NUM_STREAMS-1:0] reader_request;
+  logic    [NUM_STREAMS-1:0] reader_grant;
+  logic    [NUM_STREAMS-1:0] reader_abort;
+  logic    [NUM_STREAMS-1:0] reader_in_flight;
+  logic    [NUM_STREAMS-1:0] reader_link;
+  logic    [NUM_STREAMS-1:0] reader_credit;
+  logic    [NUM_STREAMS-1:0] reader_done;
+  logic    [NUM_STREAMS-1:0] reader_data;
+  logic    [NUM_STREAMS-1:0] reader_refused;
+  logic    [NUM_STREAMS-1:0] reader_pop;
+  logic    [NUM_STREAMS-1:0] pop_grant;
+  logic    [NUM_STREAMS-1:0] reader_free;
+  logic    [NUM_STREAMS-1:0] free_grant;
+  tclass_t                   reader_pop_class   [NUM_STREAMS];
+  logic    [  CELL_ID_W-1:0] reader_free_cell   [NUM_STREAMS];
+  tclass_t                   reader_free_class  [NUM_STREAMS];
+  logic    [  CELL_ID_W-1:0] reader_request_cell[NUM_STREAMS];
+  read_t                     reader_read        [NUM_STREAMS];
+  logic    [  CELL_ID_W-1:0] reader_cell        [NUM_STREAMS];
+  logic    [            3:0] reader_fanout      [NUM_STREAMS];
+  logic    [  NUM_BANKS-1:0] reader_bank        [NUM_STREAMS];
+  logic                      grant_valid;
+  logic                      free_hold;
+  logic    [   STREAM_W-1:0] grant_index;
 
   // Read pipeline: P0 issues the read, kt_bm accesses the RAMs in P1, the count is settled in
   // P2, and data and link return in P3.
-  logic                    p1_valid_q;
-  read_t                   p1_q;
-  logic                    p2_valid_q;
-  read_t                   p2_q;
-  logic                    p3_valid_q;
+  logic                      p1_valid_q;
+  read_t                     p1_q;
+  logic                      p2_valid_q;
+  read_t                     p2_q;
+  logic                      p3_valid_q;
   // The release and drop fields are used up at P2.
   /* verilator lint_off UNUSEDSIGNAL */
-  read_t                   p3_q;
+  read_t                     p3_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_reader
@@ -172,6 +200,8 @@ module kt_bm_egress #(
     logic                 read_last;
     logic                 read_drain;
     logic                 read_drop_end;
+    logic                 read_tentative;
+    logic                 read_count_only;
     logic    [ LEN_W-1:0] read_len;
     logic    [PORT_W-1:0] read_src_port;
     tclass_t              read_tclass;
@@ -184,11 +214,12 @@ module kt_bm_egress #(
     assign reader_in_flight[stream] = (p1_valid_q && (p1_q.stream == STREAM_W'(stream))) ||
         (p2_valid_q && (p2_q.stream == STREAM_W'(stream))) ||
         (p3_valid_q && (p3_q.stream == STREAM_W'(stream)));
-    assign reader_link[stream] = p3_valid_q && !p3_q.last && (p3_q.stream == STREAM_W'(stream));
+    assign reader_link[stream] = p3_valid_q && !p3_q.last && !p3_q.count_only &&
+        (p3_q.stream == STREAM_W'(stream));
     assign reader_credit[stream] = stream_out[stream].credit;
     assign reader_done[stream] = stream_out[stream].done;
-    assign reader_bank[stream] = read_drain ? '0 :
-        NUM_BANKS'(1) << reader_cell[stream][kt_bm_pkg::BANK_W-1:0];
+    assign reader_bank[stream] = reader_data[stream] ?
+        NUM_BANKS'(1) << reader_request_cell[stream][kt_bm_pkg::BANK_W-1:0] : '0;
 
     kt_bm_eg_reader #(
         .CELL_ID_W(CELL_ID_W)
@@ -196,27 +227,41 @@ module kt_bm_egress #(
         .clk             (clk),
         .rst_n           (rst_n),
         .load            (load),
-        .load_cell       (deq_desc.head_cell),
-        .load_len        (deq_desc.len),
-        .load_fanout     (deq_desc.fanout),
-        .load_src_port   (deq_desc.src_port),
-        .load_tclass     (deq_desc.tclass),
-        .load_reason     (deq_desc.reason),
+        .load_cell       (peek_desc.head_cell),
+        .load_len        (peek_desc.len),
+        .load_fanout     (peek_desc.fanout),
+        .load_src_port   (peek_desc.src_port),
+        .load_tclass     (peek_desc.tclass),
+        .load_reason     (peek_desc.reason),
         .load_queue_class(sched.deq_queue[CLASS_W-1:0]),
         .want            (sched.stream_want[stream]),
+        .start           (stream_out[stream].start),
+        .refuse          (stream_out[stream].refuse),
+        .refused         (reader_refused[stream]),
+        .pop_request     (reader_pop[stream]),
+        .pop_class       (reader_pop_class[stream]),
+        .pop_grant       (pop_grant[stream]),
         .request         (reader_request[stream]),
+        .request_data    (reader_data[stream]),
+        .request_cell    (reader_request_cell[stream]),
         .grant           (reader_grant[stream]),
         .read_cell       (reader_cell[stream]),
         .read_first      (read_first),
         .read_last       (read_last),
         .read_drain      (read_drain),
         .read_drop_end   (read_drop_end),
+        .read_tentative  (read_tentative),
+        .read_count_only (read_count_only),
         .read_fanout     (reader_fanout[stream]),
         .read_len        (read_len),
         .read_src_port   (read_src_port),
         .read_tclass     (read_tclass),
         .read_reason     (read_reason),
         .read_queue_class(read_queue_class),
+        .free_request    (reader_free[stream]),
+        .free_cell       (reader_free_cell[stream]),
+        .free_class      (reader_free_class[stream]),
+        .free_grant      (free_grant[stream]),
         .link_valid      (reader_link[stream]),
         .link_cell       (rd_next),
         .credit          (reader_credit[stream]),
@@ -232,6 +277,8 @@ module kt_bm_egress #(
           last: read_last,
           drain: read_drain,
           drop_end: read_drop_end,
+          tentative: read_tentative,
+          count_only: read_count_only,
           bytes:
           (
           read_last && (read_len[5:0] != '0)
@@ -260,6 +307,7 @@ module kt_bm_egress #(
       .rst_n       (rst_n),
       .request     (reader_request),
       .request_bank(reader_bank),
+      .hold        (free_hold),
       .grant_valid (grant_valid),
       .grant_index (grant_index),
       .grant       (reader_grant),
@@ -267,12 +315,20 @@ module kt_bm_egress #(
   );
 
   // P0 ISSUE
-  read_t p0_read;
+  // A tentative read is neither counted nor freed, and a count-only read reaches no RAM of
+  // kt_bm.
+  read_t                 p0_read;
+  logic  [CELL_ID_W-1:0] p0_cell;
+  logic                  count_read;
+  logic                  count_free;
+  logic  [CELL_ID_W-1:0] count_free_cell;
 
   assign p0_read    = reader_read[grant_index];
-  assign rd_valid   = grant_valid;
-  assign rd_cell    = reader_cell[grant_index];
-  assign rd_data_en = grant_valid && !p0_read.drain;
+  assign p0_cell    = reader_cell[grant_index];
+  assign count_read = grant_valid && !p0_read.tentative;
+  assign rd_valid   = grant_valid && !p0_read.count_only;
+  assign rd_cell    = p0_cell;
+  assign rd_data_en = rd_valid && !p0_read.drain;
   assign rd_meta_en = rd_data_en && p0_read.first;
 
   kt_bm_eg_refcount #(
@@ -280,11 +336,11 @@ module kt_bm_egress #(
   ) u_refcount (
       .clk        (clk),
       .rst_n      (rst_n),
-      .read_valid (grant_valid),
-      .read_cell  (rd_cell),
+      .read_valid (count_read),
+      .read_cell  (p0_cell),
       .read_fanout(reader_fanout[grant_index]),
-      .free_valid (free_valid),
-      .free_cell  (free_cell),
+      .free_valid (count_free),
+      .free_cell  (count_free_cell),
       .ready      (count_ready)
   );
 
@@ -319,10 +375,38 @@ module kt_bm_egress #(
     end
   end
 
+  // FREES AND RELEASES OF HELD CELLS
+  // A unicast cell read while its frame was tentative is freed and released in a cycle when
+  // no counted read is in P2, which leaves both outputs idle. When P1 and P2 both hold
+  // counted reads and P0 holds a read, the arbiter skips a grant so that a gap comes. P0 is
+  // not asked whether its read is counted, to keep the read mux off the arbiter's path.
+  logic                   p2_counted;
+  logic                   free_slot;
+  logic                   free_merge;
+  logic [   STREAM_W-1:0] free_index;
+  logic [NUM_STREAMS-1:0] free_first;
+
+  assign p2_counted = p2_valid_q && !p2_q.tentative;
+  assign free_slot  = !p2_counted;
+  assign free_first = reader_free & ~(reader_free - NUM_STREAMS'(1));
+  assign free_merge = free_slot && (|reader_free);
+  assign free_grant = free_slot ? free_first : '0;
+  assign free_hold  = (|reader_free) && !free_slot && p1_valid_q && !p1_q.tentative && grant_valid;
+
+  always_comb begin
+    free_index = '0;
+    for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+      if (free_first[stream]) free_index |= STREAM_W'(stream);
+    end
+  end
+
+  assign free_valid = count_free || free_merge;
+  assign free_cell = count_free ? count_free_cell : reader_free_cell[free_index];
+
   // RELEASE AND DROPS
-  assign release_valid  = p2_valid_q;
-  assign release_port   = port_of(p2_q.stream);
-  assign release_tclass = p2_q.queue_class;
+  assign release_valid = p2_counted || free_merge;
+  assign release_port = port_of(p2_counted ? p2_q.stream : free_index);
+  assign release_tclass = p2_counted ? p2_q.queue_class : reader_free_class[free_index];
 
   always_comb begin
     for (int port = 0; port <= NUM_PORTS; port++) begin
@@ -431,9 +515,51 @@ module kt_bm_egress #(
     assign stream_out[stream].data      = out_data_q;
   end
 
-  assign sched.frame_done = done_q;
-  assign sched.frame_start = '0;
-  assign sched.frame_refused = '0;
-  assign init_done        = desc_ready && count_ready;
+  // POPS
+  // Several streams can start in one cycle, and the queues take one pop per cycle, so each
+  // reader keeps its pop pending until it is served, lowest stream first. The choice is
+  // registered so that the queues see the pop from flops, and a reader's pending pop clears
+  // only with its issue, so its stream_want stays low until then.
+  logic [NUM_STREAMS-1:0] pop_open;
+  logic [NUM_STREAMS-1:0] pop_pick;
+  logic [   STREAM_W-1:0] pop_index;
+  logic [NUM_STREAMS-1:0] pop_issue_q;
+  logic                   pop_valid_q;
+  logic [    QUEUE_W-1:0] pop_queue_q;
+
+  assign pop_open = reader_pop & ~pop_issue_q;
+  assign pop_pick = pop_open & ~(pop_open - NUM_STREAMS'(1));
+
+  always_comb begin
+    pop_index = '0;
+    for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+      if (pop_pick[stream]) pop_index |= STREAM_W'(stream);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pop_valid_q <= 1'b0;
+      pop_issue_q <= '0;
+    end else if ((|pop_open) || pop_valid_q) begin
+      pop_valid_q <= |pop_open;
+      pop_issue_q <= pop_pick;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (|pop_open) begin
+      pop_queue_q <= QUEUE_W'({port_of(pop_index), reader_pop_class[pop_index]});
+    end
+  end
+
+  assign pop_valid           = pop_valid_q;
+  assign pop_queue           = pop_queue_q;
+  assign pop_grant           = pop_issue_q;
+
+  assign sched.frame_done    = done_q;
+  assign sched.frame_start   = pop_issue_q;
+  assign sched.frame_refused = reader_refused;
+  assign init_done           = desc_ready && count_ready;
 
 endmodule

@@ -12,6 +12,8 @@ package kt_bm_tb_pkg;
   localparam int unsigned DROP_DRAIN = 6;
   localparam int unsigned NUM_REASONS = 7;
 
+  localparam int unsigned MAX_REFUSALS = 3;  // refusals of one frame at one port
+
   // One offered frame, its decision and what the model expects of it.
   class frame_c;
     int id;
@@ -47,6 +49,9 @@ package kt_bm_tb_pkg;
     port_mask_t delivered;
     port_mask_t aborted;
     port_mask_t seen_first;
+    port_mask_t resend;  // refused at the sink, its first cell may come again
+    port_mask_t resent;  // came again after a refusal
+    int refusals[MAX_PORTS+1];
     longint first_cell_cycle[MAX_PORTS+1];
   endclass
 

@@ -805,3 +805,150 @@ task automatic test_pending_fifo_full(int per_ctx);
   if (other != 0) fail($sformatf("%0d drops of port 0 under another reason", other));
   if (delivered == 0) fail("no pMAC frame of port 0 delivered");
 endtask
+
+// COMMIT AT START
+// Counts of the sinks' decisions, and a check that every refused frame came again and
+// was delivered whole.
+task automatic report_refusals(bit expect_refusals);
+  int starts;
+  int refusals;
+  int whole;
+  int multicast;
+  int in_flight;
+  int gave_back;
+  int resent;
+  starts = 0;
+  refusals = 0;
+  whole = 0;
+  multicast = 0;
+  in_flight = 0;
+  gave_back = 0;
+  resent = 0;
+  for (int stream = 0; stream < NUM_CTX; stream++) begin
+    starts += sink_starts[stream];
+    refusals += sink_refusals[stream];
+    whole += sink_refused_whole[stream];
+    multicast += sink_refused_multicast[stream];
+    in_flight += sink_refused_cells[stream];
+    gave_back += sink_link_giveback[stream];
+  end
+  foreach (frames[index]) begin
+    frame_c frame;
+    frame = frames[index];
+    if (frame.ctx < 0 || frame.loose) continue;
+    for (int port = 0; port <= NUM_PORTS; port++) begin
+      if (frame.refusals[port] == 0) continue;
+      if (frame.resent[port]) resent++;
+      if (frame.admitted[port] && !frame.delivered[port] && !frame.aborted[port])
+        fail($sformatf("frame %0d refused at port %0d and not delivered", frame.id, port));
+    end
+  end
+  $display(
+      "sinks: %0d starts, %0d refusals (%0d with every cell held, %0d multicast, %0d cells in flight after a refusal), %0d given back at a link drop, %0d refused copies sent again",
+      starts, refusals, whole, multicast, in_flight, gave_back, resent);
+  if (expect_refusals) begin
+    if (refusals == 0 || whole == 0 || multicast == 0 || in_flight == 0)
+      fail("some kind of refusal never happened");
+    if (resent == 0) fail("no refused frame came again");
+  end
+endtask
+
+// Random traffic with a share of frames refused at the sinks, unicast and multicast
+task automatic test_refuse_random(int per_ctx);
+  logic [NUM_CLASSES-1:0] modes[MAX_PORTS];
+  for (int port = 0; port < MAX_PORTS; port++) modes[port] = NUM_CLASSES'($urandom());
+  apply_marking(modes);
+  sink_refuse_percent = 25;
+  sink_start_delay = 12;
+  random_traffic(per_ctx, 4, 40, 2, 4);
+  finish_test();
+  report_refusals(1'b1);
+endtask
+
+// Refusals while ports go down: tentative frames are given back at the link drop and
+// drained with the rest of the port's queues, refused frames of the other ports come again
+task automatic test_refuse_link_down(int rounds);
+  allow_abort = 1'b1;
+  sink_refuse_percent = 30;
+  sink_start_delay = 10;
+  for (int round = 0; round < rounds; round++) begin
+    int port;
+    logic [31:0] value;
+    bit busy;
+    port = round % NUM_PORTS;
+    for (int stream = 0; stream < NUM_CTX; stream++) begin
+      sink_mode[stream] = SINK_RANDOM;
+      sink_percent[stream] = 30 + $urandom_range(70);
+    end
+    for (int index = 0; index < 6; index++)
+      for (int ctx = 0; ctx < NUM_CTX; ctx++)
+        void'(add_frame(ctx, random_len(), random_dest(ctx, 40, 0, 1'b1),
+                        $urandom_range(NUM_CLASSES - 1), 10 + $urandom_range(40), 3));
+    wait_drivers();
+    cycles(20 + $urandom_range(200));
+    port_up[port] <= 1'b0;
+    // wait until the down port's queues are empty
+    busy = 1'b1;
+    for (int waited = 0; busy && waited < 200; waited++) begin
+      cycles(50);
+      busy = 1'b0;
+      for (int tclass = 0; tclass < NUM_CLASSES; tclass++) begin
+        reg_read(SCHED, SCHED_QUEUE_STATUS + 4 * (NUM_CLASSES * port + tclass), value);
+        if (value[0]) busy = 1'b1;
+      end
+    end
+    if (busy) fail($sformatf("round %0d: queues of down port %0d never drained", round, port));
+    cycles(200);
+    foreach (frames[index]) begin
+      frame_c frame;
+      frame = frames[index];
+      if (frame.ctx < 0 || frame.loose || !frame.admitted[port]) continue;
+      if (!frame.seen_first[port] && !frame.delivered[port]) begin
+        frame.admitted[port] = 1'b0;
+        expect_drain[port]++;
+      end
+    end
+    port_up[port] <= 1'b1;
+    cycles(30);
+    wait_quiet();
+  end
+  finish_test();
+  report_refusals(1'b0);
+endtask
+
+// Loop from a frame's start to the next frame's first two cells at the sink, with one
+// queue of each stream backlogged and the sink starting at once
+task automatic test_start_loop(int per_stream);
+  sink_start_delay = 0;
+  sink_refuse_percent = 0;
+  for (int stream = 0; stream < NUM_CTX; stream++) begin
+    sink_mode[stream] = SINK_LINE;
+    loop_worst[stream] = 0;
+  end
+  for (int len_index = 0; len_index < 2; len_index++) begin
+    int len;
+    len = (len_index == 0) ? 64 : 128;
+    // fill the queue of port 1 class 5 while its link is down, then let it go
+    port_up[1] <= 1'b0;
+    cycles(20);
+    port_up[1] <= 1'b1;
+    cycles(5);
+    sink_mode[2] = SINK_STALL;
+    for (int index = 0; index < per_stream; index++)
+      void'(add_frame(0, len, port_mask_t'(1) << 1, 5, 0, 2));
+    wait_drivers();
+    cycles(50);
+    loop_backlog[2] = 1'b1;
+    loop_worst[2] = 0;
+    loop_prev_start[2] = -1;
+    sink_mode[2] = SINK_LINE;
+    wait_quiet();
+    loop_backlog[2] = 1'b0;
+    $display("start loop with %0d-octet frames: worst %0d cycles", len, loop_worst[2]);
+    if (loop_worst[2] == 0) fail("start loop not measured");
+    if (loop_worst[2] >= 24)
+      fail($sformatf("start loop of %0d cycles with %0d-octet frames, limit 24", loop_worst[2],
+                     len));
+  end
+  finish_test();
+endtask

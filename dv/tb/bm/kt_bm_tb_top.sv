@@ -83,6 +83,8 @@ module kt_bm_tb_top #(
   // Stream sinks
   logic snk_credit[NUM_CTX];
   logic snk_done[NUM_CTX];
+  logic snk_start[NUM_CTX];
+  logic snk_refuse[NUM_CTX];
   logic cell_valid[NUM_CTX];
   logic cell_abort[NUM_CTX];
   logic cell_first[NUM_CTX];
@@ -117,8 +119,8 @@ module kt_bm_tb_top #(
 
     assign stream_if[index].credit = snk_credit[index];
     assign stream_if[index].done = snk_done[index];
-    assign stream_if[index].start = 1'b0;
-    assign stream_if[index].refuse = 1'b0;
+    assign stream_if[index].start = snk_start[index];
+    assign stream_if[index].refuse = snk_refuse[index];
     assign cell_valid[index] = stream_if[index].valid;
     assign cell_abort[index] = stream_if[index].abort;
     assign cell_first[index] = stream_if[index].first;
@@ -172,26 +174,15 @@ module kt_bm_tb_top #(
       .init_done (init_done)
   );
 
-  // No gate list is armed here, so the schedule time only has to run.
-  kt_time_if time_bus ();
-  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] gate_states;
-
-  assign time_bus.now = '0;
-  assign time_bus.step = 1'b0;
-  assign time_bus.mark_toggle = 1'b0;
-  assign time_bus.mark = '0;
-
   kt_egress_sched #(
       .NUM_PORTS(NUM_PORTS)
   ) u_sched (
-      .core_clk   (core_clk),
-      .core_rst_n (core_rst_n),
-      .sched      (sched_if),
-      .mm         (mm_if),
-      .regs       (reg_if[SCHED]),
-      .time_bus   (time_bus),
-      .port_up    (port_up),
-      .gate_states(gate_states)
+      .core_clk  (core_clk),
+      .core_rst_n(core_rst_n),
+      .sched     (sched_if),
+      .mm        (mm_if),
+      .regs      (reg_if[SCHED]),
+      .port_up   (port_up)
   );
 
   // ERRORS
@@ -503,6 +494,27 @@ module kt_bm_tb_top #(
   int sink_aborts[NUM_CTX];
   int sink_frames[NUM_CTX];
   longint sink_last_activity = 0;
+  bit held_started[NUM_CTX][$];
+  bit tentative_valid[NUM_CTX];  // a frame at the sink neither started nor refused
+  bit tentative_refusing[NUM_CTX];  // refused, waiting for its abort beat
+  longint tentative_refuse_cycle[NUM_CTX];
+  int tentative_id[NUM_CTX];
+  int tentative_cells[NUM_CTX];
+  int tentative_total[NUM_CTX];
+  int tentative_wait[NUM_CTX];
+  longint tentative_first_cycle[NUM_CTX];
+  longint tentative_second_cycle[NUM_CTX];
+  int sink_start_delay = 6;  // most cycles from ready to the start decision
+  int sink_refuse_percent = 0;
+  int sink_starts[NUM_CTX];
+  int sink_refusals[NUM_CTX];
+  int sink_refused_whole[NUM_CTX];
+  int sink_refused_multicast[NUM_CTX];
+  int sink_refused_cells[NUM_CTX];
+  int sink_link_giveback[NUM_CTX];
+  longint loop_prev_start[NUM_CTX];
+  bit loop_backlog[NUM_CTX];
+  longint loop_worst[NUM_CTX];
   int order_ctx[int];  // last ctx_seq delivered per context, port and class
   longint order_port[int];  // latest completion delivered per ingress port, port and class
   int deliveries[$];  // frame ids in delivery order, all streams
@@ -512,6 +524,10 @@ module kt_bm_tb_top #(
       held_last[stream].delete();
       held_id[stream].delete();
       held_bytes[stream].delete();
+      held_started[stream].delete();
+      tentative_valid[stream] = 1'b0;
+      tentative_refusing[stream] = 1'b0;
+      loop_prev_start[stream] = -1;
       sink_credits_owed[stream] = 0;
       sink_dones_owed[stream] = 0;
       sink_frames_open[stream] = 0;
@@ -519,6 +535,8 @@ module kt_bm_tb_top #(
       sink_next_ps[stream] = 0;
       snk_credit[stream] <= 1'b0;
       snk_done[stream]   <= 1'b0;
+      snk_start[stream]  <= 1'b0;
+      snk_refuse[stream] <= 1'b0;
     end
   endtask
 
@@ -538,6 +556,12 @@ module kt_bm_tb_top #(
     end
     if (frame.seen_first[port]) fail($sformatf("frame %0d reached port %0d twice", id, port));
     frame.seen_first[port] = 1'b1;
+    if (frame.resend[port]) begin
+      // a refused frame comes again, and the order checks saw it the first time
+      frame.resend[port] = 1'b0;
+      frame.resent[port] = 1'b1;
+      return;
+    end
     frame.first_cell_cycle[port] = cycle;
     if ($test$plusargs("TRACE_FRAMES"))
       $display(
@@ -598,6 +622,10 @@ module kt_bm_tb_top #(
       order_port[key] = completion(frame);
   endfunction
 
+  // A frame is tentative at its sink from its first cell until the sink starts or refuses
+  // it. It is started once its first two cells (or all of a shorter frame) are held and no
+  // cell of an earlier frame is left, after a random delay. A refused frame's cells are
+  // dropped up to the abort beat, and the frame comes again later.
   always @(posedge core_clk) begin
     longint now_ps;
     now_ps = cycle * CLOCK_PS;
@@ -606,6 +634,8 @@ module kt_bm_tb_top #(
       port = stream_port(stream);
       snk_credit[stream] <= 1'b0;
       snk_done[stream]   <= 1'b0;
+      snk_start[stream]  <= 1'b0;
+      snk_refuse[stream] <= 1'b0;
       if (in_reset) continue;
 
       // credit and done pulses
@@ -618,8 +648,9 @@ module kt_bm_tb_top #(
         sink_dones_owed[stream]--;
       end
 
-      // cell leaves for the wire
-      if (held_last[stream].size() > 0 && sink_credits_owed[stream] == 0) begin
+      // cell leaves for the wire, only from a started frame
+      if (held_last[stream].size() > 0 && held_started[stream][0] &&
+          sink_credits_owed[stream] == 0) begin
         bit take;
         case (sink_mode[stream])
           SINK_LINE: take = (now_ps >= sink_next_ps[stream]);
@@ -631,6 +662,7 @@ module kt_bm_tb_top #(
           int id;
           last = held_last[stream].pop_front();
           id   = held_id[stream].pop_front();
+          void'(held_started[stream].pop_front());
           // the wire went idle only if the cell came more than a cycle late
           if (sink_next_ps[stream] + CLOCK_PS < now_ps) sink_next_ps[stream] = now_ps;
           sink_next_ps[stream] += held_bytes[stream].pop_front() * OCTET_PS;
@@ -654,29 +686,61 @@ module kt_bm_tb_top #(
       if (cell_valid[stream]) begin
         sink_last_activity = cycle;
         if (cell_abort[stream]) begin
+          bit refusal_end;
+          // A beat in the cycle of the refuse pulse cannot answer it, so it is an ordinary
+          // abort and the refusal waits for the next one.
+          refusal_end = tentative_refusing[stream] && (cycle >= tentative_refuse_cycle[stream] + 2);
           sink_aborts[stream]++;
           sink_credits_owed[stream] += held_last[stream].size();
-          for (int index = 0; index < held_id[stream].size(); index++)
-          if (held_last[stream][index] && held_id[stream][index] >= 0)
-            frames[held_id[stream][index]].aborted[port] = 1'b1;
-          if (sink_busy[stream] && sink_id[stream] >= 0)
-            frames[sink_id[stream]].aborted[port] = 1'b1;
+          if (refusal_end) begin
+            if (tentative_id[stream] >= 0) give_back(stream, tentative_id[stream]);
+          end else begin
+            for (int index = 0; index < held_id[stream].size(); index++)
+            if (held_last[stream][index] && held_id[stream][index] >= 0 &&
+                held_started[stream][index])
+              frames[held_id[stream][index]].aborted[port] = 1'b1;
+            if (sink_busy[stream] && sink_id[stream] >= 0 && !tentative_valid[stream])
+              frames[sink_id[stream]].aborted[port] = 1'b1;
+            // a tentative frame is given back by a link drop, and drained later
+            if (tentative_valid[stream] && tentative_id[stream] >= 0) begin
+              give_back(stream, tentative_id[stream]);
+              sink_link_giveback[stream]++;
+            end
+            sink_dones_owed[stream] += sink_frames_open[stream];
+            sink_frames_open[stream] = 0;
+          end
           held_last[stream].delete();
           held_id[stream].delete();
           held_bytes[stream].delete();
-          sink_dones_owed[stream] += sink_frames_open[stream];
-          sink_frames_open[stream] = 0;
+          held_started[stream].delete();
           sink_busy[stream] = 1'b0;
+          if (refusal_end || !tentative_refusing[stream]) begin
+            tentative_valid[stream] = 1'b0;
+            tentative_refusing[stream] = 1'b0;
+          end
+        end else if (tentative_refusing[stream]) begin
+          // a cell of the refused frame still in flight
+          if (held_last[stream].size() + sink_credits_owed[stream] >= TX_CELL_CREDITS)
+            fail($sformatf("stream %0d sent a cell without credit", stream));
+          if (cell_first[stream])
+            fail($sformatf("stream %0d: a new frame before the abort beat of a refusal", stream));
+          sink_refused_cells[stream]++;
+          held_last[stream].push_back(cell_last[stream]);
+          held_id[stream].push_back(-1);
+          held_bytes[stream].push_back(int'(cell_bytes[stream]));
+          held_started[stream].push_back(1'b0);
         end else begin
           int id;
+          bit started;
           if (held_last[stream].size() + sink_credits_owed[stream] >= TX_CELL_CREDITS)
             fail($sformatf("stream %0d sent a cell without credit", stream));
           if (cell_first[stream]) begin
             if (sink_busy[stream]) fail($sformatf("stream %0d: first inside a frame", stream));
+            if (tentative_valid[stream])
+              fail($sformatf("stream %0d: a second frame before the first was started", stream));
             id = int'(cell_data[stream][31:0]);
             sink_busy[stream] = 1'b1;
             sink_offset[stream] = 0;
-            sink_frames_open[stream]++;
             if (id < 0 || id >= frames.size()) begin
               fail($sformatf("stream %0d: unknown frame id %0d", stream, id));
               id = -1;
@@ -707,11 +771,20 @@ module kt_bm_tb_top #(
                      "frame %0d meta %h, expected %h", id, cell_meta[stream], meta_word(id)));
             end
             sink_id[stream] = id;
+            tentative_valid[stream] = 1'b1;
+            tentative_id[stream] = id;
+            tentative_cells[stream] = 0;
+            tentative_total[stream] = (int'(cell_frame_len[stream]) + CELL_BYTES - 1) / CELL_BYTES;
+            tentative_first_cycle[stream] = cycle;
+            tentative_wait[stream] = (sink_start_delay > 0) ? $urandom_range(sink_start_delay) : 0;
           end else if (!sink_busy[stream]) begin
             fail($sformatf("stream %0d: cell outside a frame", stream));
             sink_id[stream] = -1;
           end
           id = sink_id[stream];
+          started = !(tentative_valid[stream] && tentative_id[stream] == id);
+          if (!started) tentative_cells[stream]++;
+          if (!started && tentative_cells[stream] == 2) tentative_second_cycle[stream] = cycle;
 
           if (!cell_last[stream] && cell_bytes[stream] != CELL_BYTES_W'(CELL_BYTES))
             fail($sformatf("stream %0d: %0d octets in a middle cell", stream, cell_bytes[stream]));
@@ -735,7 +808,7 @@ module kt_bm_tb_top #(
             end
           end
           sink_offset[stream] += int'(cell_bytes[stream]);
-          if (id >= 0) released[port][frames[id].tclass]++;
+          if (id >= 0 && started) released[port][frames[id].tclass]++;
           if (cell_last[stream]) begin
             if (id >= 0 && sink_offset[stream] != frames[id].len)
               fail($sformatf(
@@ -750,10 +823,69 @@ module kt_bm_tb_top #(
           held_last[stream].push_back(cell_last[stream]);
           held_id[stream].push_back(cell_last[stream] ? id : -1);
           held_bytes[stream].push_back(int'(cell_bytes[stream]));
+          held_started[stream].push_back(started);
+        end
+      end
+
+      // start or refuse the tentative frame
+      if (tentative_valid[stream] && !tentative_refusing[stream] && tentative_cells[stream] > 0 &&
+          !held_started[stream][0]) begin
+        bit ready;
+        bit early;
+        ready = tentative_cells[stream] >= ((tentative_total[stream] < 2) ? tentative_total[stream] : 2);
+        early = !ready && sink_refuse_percent > 0 && $urandom_range(99) < 5;
+        if (ready && tentative_wait[stream] > 0) begin
+          tentative_wait[stream]--;
+        end else if (ready || early) begin
+          int id;
+          id = tentative_id[stream];
+          if (early || (sink_refuse_percent > 0 && $urandom_range(99) < sink_refuse_percent &&
+                        (id < 0 || frames[id].refusals[port] < MAX_REFUSALS))) begin
+            snk_refuse[stream] <= 1'b1;
+            tentative_refusing[stream] = 1'b1;
+            tentative_refuse_cycle[stream] = cycle;
+            sink_refusals[stream]++;
+            if (id >= 0) begin
+              frames[id].refusals[port]++;
+              if (tentative_cells[stream] == tentative_total[stream]) sink_refused_whole[stream]++;
+              if (frames[id].dest != (port_mask_t'(1) << port)) sink_refused_multicast[stream]++;
+            end
+          end else begin
+            snk_start[stream] <= 1'b1;
+            tentative_valid[stream] = 1'b0;
+            sink_frames_open[stream]++;
+            sink_starts[stream]++;
+            if (id >= 0) begin
+              for (int index = 0; index < held_started[stream].size(); index++)
+              if (!held_started[stream][index]) begin
+                held_started[stream][index] = 1'b1;
+                released[port][frames[id].tclass]++;
+              end
+            end else begin
+              for (int index = 0; index < held_started[stream].size(); index++)
+              held_started[stream][index] = 1'b1;
+            end
+            // loop from the start of the frame before to this one's first two cells
+            if (loop_prev_start[stream] >= 0 && loop_prev_start[stream] < tentative_first_cycle[stream]) begin
+              longint loop;
+              loop = ((tentative_total[stream] < 2) ? tentative_first_cycle[stream] :
+                  tentative_second_cycle[stream]) - loop_prev_start[stream];
+              if (loop_backlog[stream] && loop > loop_worst[stream]) loop_worst[stream] = loop;
+            end
+            loop_prev_start[stream] = cycle;
+          end
         end
       end
     end
   end
+
+  // A frame given back at its sink is not counted as seen, so it may come again.
+  function automatic void give_back(int stream, int id);
+    int port;
+    port = stream_port(stream);
+    frames[id].seen_first[port] = 1'b0;
+    frames[id].resend[port] = 1'b1;
+  endfunction
 
   // REGISTER ACCESS
   task automatic reg_access(int unit, bit write, int addr, logic [31:0] wdata,
@@ -908,7 +1040,7 @@ module kt_bm_tb_top #(
   function automatic bit sinks_empty();
     for (int stream = 0; stream < NUM_CTX; stream++)
     if (held_last[stream].size() > 0 || sink_credits_owed[stream] > 0 ||
-          sink_dones_owed[stream] > 0 || sink_busy[stream])
+          sink_dones_owed[stream] > 0 || sink_busy[stream] || tentative_valid[stream])
       return 1'b0;
     return 1'b1;
   endfunction
@@ -1264,6 +1396,9 @@ module kt_bm_tb_top #(
       "priority_hold": test_priority_hold();
       "reset": test_reset();
       "soak": test_soak();
+      "refuse_random": test_refuse_random(60);
+      "refuse_link_down": test_refuse_link_down(8);
+      "start_loop": test_start_loop(40);
       default: fail({"unknown test ", test_name});
     endcase
     report();

@@ -12,9 +12,10 @@ BM_TB_INCLUDES := $(BM_TB_DIR)/kt_bm_tb_tests.svh
 BM_TESTS_p6_c16384 := random error_storm broadcast_storm multicast_link_down \
 	pmac_express_order reset
 BM_TESTS_p6_c4096 := random drop_reasons start_inside_frame same_cycle short_and_refused \
-	truncation_reserve thresholds marking_change priority_hold
+	truncation_reserve thresholds marking_change priority_hold refuse_random refuse_link_down \
+	start_loop
 BM_TESTS_p8_c4096 := line_rate_69 pending_fifo_full
-BM_TESTS_p2_c12288 := random reset
+BM_TESTS_p2_c12288 := random reset refuse_random
 # Tests that pass only by stopping on the named assertion, and on no other
 BM_STOP_TESTS_p6_c4096 := start_inside_frame_flagged
 BM_STOP_ASSERTION := u_bm.g_writer[6].u_writer.u_kt_bm_writer_chk.a_start_outside_frame

@@ -1,0 +1,163 @@
+// Checker of commit at start: peeked and popped heads, refusals and cells held while tentative.
+module kt_bm_eg_commit_chk #(
+    parameter int unsigned NUM_PORTS   = 6,
+    parameter int unsigned NUM_CELLS   = 16384,
+    parameter int unsigned NUM_STREAMS = 13,
+    parameter int unsigned DESC_W      = 40
+) (
+    input logic                                                     clk,
+    input logic                                                     rst_n,
+    input logic                                                     pick_valid,
+    input logic [                    kt_pkg::CTX_W-1:0]             pick_stream,
+    input logic [                  kt_pkg::QUEUE_W-1:0]             pick_queue,
+    input logic [                           DESC_W-1:0]             peek_desc,
+    input logic                                                     pop_valid,
+    input logic [                  kt_pkg::QUEUE_W-1:0]             pop_queue,
+    input logic [                           DESC_W-1:0]             pop_desc,
+    input logic [                      NUM_STREAMS-1:0]             frame_start,
+    input logic [                      NUM_STREAMS-1:0]             frame_refused,
+    input logic [kt_pkg::NUM_CLASSES*(NUM_PORTS+1)-1:0][DESC_W-1:0] queue_head,
+    input logic                                                     tentative_read,
+    input logic                                                     count_only_read,
+    input logic [              $clog2(NUM_STREAMS)-1:0]             read_stream,
+    input logic [                $clog2(NUM_CELLS)-1:0]             read_cell,
+    input logic                                                     merge_free,
+    input logic [              $clog2(NUM_STREAMS)-1:0]             merge_stream,
+    input logic [                $clog2(NUM_CELLS)-1:0]             merge_cell,
+    input logic                                                     free_valid,
+    input logic [                $clog2(NUM_CELLS)-1:0]             free_cell
+);
+
+  localparam int unsigned CELL_ID_W = $clog2(NUM_CELLS);
+  localparam int unsigned QUEUE_INDEX_W = $clog2(kt_pkg::NUM_CLASSES * (NUM_PORTS + 1));
+
+  // PICKED HEADS
+  logic [         DESC_W-1:0] picked_desc [NUM_STREAMS];
+  logic [kt_pkg::QUEUE_W-1:0] picked_queue[NUM_STREAMS];
+  bit                         picked      [NUM_STREAMS];
+  logic [    NUM_STREAMS-1:0] pop_ok;
+  logic [    NUM_STREAMS-1:0] head_kept;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int stream = 0; stream < NUM_STREAMS; stream++) picked[stream] <= 1'b0;
+    end else begin
+      for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+        if (frame_start[stream] || frame_refused[stream]) picked[stream] <= 1'b0;
+      end
+      if (pick_valid) begin
+        picked[pick_stream]       <= 1'b1;
+        picked_desc[pick_stream]  <= peek_desc;
+        picked_queue[pick_stream] <= pick_queue;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+      pop_ok[stream] = picked[stream] && (pop_queue == picked_queue[stream]) &&
+          (pop_desc == picked_desc[stream]);
+      head_kept[stream] = picked[stream] &&
+          (queue_head[picked_queue[stream][QUEUE_INDEX_W-1:0]] == picked_desc[stream]);
+    end
+  end
+
+  for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_stream
+    a_pop_is_peeked :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        frame_start[stream] |-> pop_valid && pop_ok[stream])
+    else $error("stream %0d popped a head other than the one it picked", stream);
+
+    a_refused_head_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        frame_refused[stream] |-> head_kept[stream])
+    else $error("stream %0d gave back a frame whose queue head changed", stream);
+
+    a_no_pick_while_picked :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (pick_valid && (pick_stream == kt_pkg::CTX_W'(stream))) |->
+        !picked[stream] || frame_start[stream] || frame_refused[stream])
+    else $error("stream %0d picked again before its frame started", stream);
+  end
+
+  // CELLS HELD WHILE TENTATIVE
+  // Each stream keeps the cells it read for a tentative frame in read order. They are
+  // counted one by one after the start or dropped with a refusal, and none is freed before.
+  int unsigned                 held_count[  NUM_CELLS];
+  logic        [CELL_ID_W-1:0] held_list [NUM_STREAMS] [$];
+
+  // The checks run in the clocked block on the lists before their update, because the
+  // simulator does not wake a combinational block when the contents of a queue change.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int stream = 0; stream < NUM_STREAMS; stream++) held_list[stream].delete();
+      for (int index = 0; index < NUM_CELLS; index++) held_count[index] = 0;
+    end else begin
+      if (count_only_read) begin
+        a_count_only_in_order :
+        assert ((held_list[read_stream].size() != 0) && (held_list[read_stream][0] == read_cell))
+        else $error("stream %0d counted cell %0d, not the oldest it holds", read_stream, read_cell);
+      end
+      if (merge_free) begin
+        a_merge_free_in_order :
+        assert ((held_list[merge_stream].size() != 0) && (held_list[merge_stream][0] == merge_cell))
+        else $error("stream %0d freed cell %0d, not the oldest it holds", merge_stream, merge_cell);
+      end
+      if (free_valid) begin
+        a_no_free_while_tentative :
+        assert ((held_count[free_cell] == 0) ||
+                (merge_free && (merge_cell == free_cell) && (held_count[free_cell] == 1)))
+        else $error("cell %0d freed while a stream holds it for a tentative frame", free_cell);
+      end
+
+      if (count_only_read && held_list[read_stream].size() != 0) begin
+        held_count[held_list[read_stream][0]]--;
+        void'(held_list[read_stream].pop_front());
+      end
+      if (merge_free && held_list[merge_stream].size() != 0) begin
+        held_count[held_list[merge_stream][0]]--;
+        void'(held_list[merge_stream].pop_front());
+      end
+      for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+        if (frame_refused[stream]) begin
+          foreach (held_list[stream][index]) held_count[held_list[stream][index]]--;
+          held_list[stream].delete();
+        end
+      end
+      if (tentative_read) begin
+        held_list[read_stream].push_back(read_cell);
+        held_count[read_cell]++;
+      end
+    end
+  end
+
+endmodule
+
+bind kt_bm_egress kt_bm_eg_commit_chk #(
+    .NUM_PORTS  (NUM_PORTS),
+    .NUM_CELLS  (NUM_CELLS),
+    .NUM_STREAMS(NUM_STREAMS),
+    .DESC_W     (DESC_W)
+) u_commit_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .pick_valid     (sched.deq_valid),
+    .pick_stream    (sched.deq_stream),
+    .pick_queue     (sched.deq_queue),
+    .peek_desc      (peek_desc),
+    .pop_valid      (pop_valid),
+    .pop_queue      (pop_queue),
+    .pop_desc       (pop_desc),
+    .frame_start    (sched.frame_start),
+    .frame_refused  (sched.frame_refused),
+    .queue_head     (queue_head),
+    .tentative_read (grant_valid && p0_read.tentative),
+    .count_only_read(grant_valid && p0_read.count_only),
+    .read_stream    (grant_index),
+    .read_cell      (p0_cell),
+    .merge_free     (free_merge),
+    .merge_stream   (free_index),
+    .merge_cell     (reader_free_cell[free_index]),
+    .free_valid     (free_valid),
+    .free_cell      (free_cell)
+);
