@@ -45,12 +45,15 @@ width count.
 Time in the XGMII domains
 -------------------------
 
-Every ``TIME_MARK_PERIOD`` (97) core cycles the clock sends a time mark: at edge ``m``
+Every ``TIME_MARK_PERIOD`` (69) core cycles the clock sends a time mark: at edge ``m``
 the ``mark_toggle`` of ``kt_time_if`` flips and its ``mark`` field loads ``T(m - 2)``.
-The mark is held for 97 core cycles, far longer than the two-flop synchronizer of a local
+The mark is held for 69 core cycles, far longer than the two-flop synchronizer of a local
 domain takes, so the local domain reads the mark value only after it has seen the toggle.
-The core clock and a 156.25 MHz XGMII clock beat with a period of 288 core cycles, and
-97 is prime to 288, so the marks fall at every relative phase of the two clocks.
+A 156.25 MHz XGMII clock runs 29.95 cycles between two marks, so the XGMII edge that
+catches a mark moves back by about a twentieth of a cycle from one mark to the next, and
+19 to 20 marks sweep the whole cycle. We chose the period so that this catch phase never
+repeats in fewer than 18 marks while the two clocks are within 200 ppm of each other
+(``doc/time_local.rst``).
 
 Each local domain advances its own time every cycle of its clock by a local increment
 (nominally 6.4 ns). When it sees a mark it compares the mark's value with its own time at
@@ -66,7 +69,7 @@ domain, and when a mark differs from its own time by more than the capture limit
 and locks again. The lock state of every domain is seen in ``TIME_STATUS``.
 
 A domain learns of a step only from the first mark after it. Stamps that it takes between
-the step and that mark, up to 97 core cycles and its synchronizer later, still carry the
+the step and that mark, up to 69 core cycles and its synchronizer later, still carry the
 time before the step and are not flagged. A step smaller than the capture limit does not
 unlock the domain, and the loop follows it as a phase error.
 
@@ -268,8 +271,8 @@ stage and rises at edge ``n``. ``PPS_WIDTH`` is read at the rise, and a new widt
 change a pulse that is already running. ``PPS`` of the window's events pulses in the cycle
 in which ``pps`` rose, and a restart while it is high gives no event.
 
-The mark period counts from reset. The first mark flips ``mark_toggle`` at the 97th edge
-that samples ``core_rst_n`` high and every 97 edges after that. ``mark`` loads the value
+The mark period counts from reset. The first mark flips ``mark_toggle`` at the 69th edge
+that samples ``core_rst_n`` high and every 69 edges after that. ``mark`` loads the value
 that ``now`` loads at the same edge.
 
 Synthesized alone for ASAP7 at the slow corner at 6 ports by the synthesis step of its

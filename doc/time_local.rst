@@ -33,7 +33,7 @@ Mark detection
 
 ``mark_toggle`` passes a two-flop ``kt_sync``. A change at its output starts one
 comparison. The mark value is read at that moment without a synchronizer: it is a
-bundled-data crossing, held 97 core cycles from the edge that flips the toggle, so it is
+bundled-data crossing, held 69 core cycles from the edge that flips the toggle, so it is
 stable long before the toggle has passed the synchronizer. The first change seen after a
 reset of the domain is ignored, because the synchronizer may show an old toggle value.
 
@@ -46,10 +46,30 @@ compares the local time of that edge with the mark plus the mark-path delay
 
     MARK_PATH_DELAY = 2 x 2.7777777775 + 6.4 + 3.2 = 15.1555... ns
 
-where 3.2 ns is the mean of ``U``. A single comparison is thus off by up to 3.2 ns. The
-core period is 288/125 of the XGMII period, and 97 is prime to 288, so the catch phase
-moves by 29/288 of an XGMII cycle from one mark to the next and covers the whole cycle in
-about ten marks. The loop averages over many marks and converges on the mean.
+where 3.2 ns is the mean of ``U``. A single comparison is thus off by up to 3.2 ns. A
+mark period of 69 core cycles is 29 91/96 XGMII cycles, so the catch phase moves back by
+5/96 of an XGMII cycle from one mark to the next and covers the whole cycle in about 19
+marks. The loop averages over many marks and converges on the mean.
+
+Mark period
+~~~~~~~~~~~
+
+An average over marks resolves the catch phase only as finely as the set of phases that
+the marks take. When the clock ratio makes the catch phase repeat every ``q`` marks, no
+average gets closer than 6.4/q ns, and the error can stay up to half of that off. The mark
+period decides at which ratios these short cycles fall. With 69 core cycles and the two
+clocks within 200 ppm of each other, the catch phase never repeats in fewer than 18 marks.
+The cycles of 18 to 21 marks fall at XGMII offsets of -116, -18.3, +69.6 and +149 ppm
+against a core clock at 360 MHz. At exactly nominal clocks the marks take 96 phases,
+0.067 ns apart, because 69 and the 288-cycle beat share a factor of 3.
+
+The period was 97 core cycles before. The catch phase then moved by about a tenth of a
+cycle per mark and repeated every ten marks at -16.6 ppm, and near that ratio the error
+reached 0.63 ns (``make test-time_local-sweep``). We also ran the local time testbench
+with a pseudo-random choice between 97 and 98 cycles for each mark. One core cycle more
+moves the catch phase by 0.43 of an XGMII cycle, so the random order turned the sweep into
+noise that the 20-mark sum does not cancel, and the error was far beyond the target at
+every offset. A fixed period whose short cycles are long enough keeps the sweep.
 
 Loop
 ----
@@ -57,10 +77,11 @@ Loop
 At every comparison the error ``e`` (mark plus delay, less the local time) is computed
 over two register stages, across a second boundary when the two are in neighbouring
 seconds. A single error is dominated by the catch phase, so the loop acts on the sum of
-the last 20 errors, two sweeps of the phase, which cancels most of it. Each error enters a
-20-entry shift register in units of 2^-12 ns plus the phase corrections made before its
-mark. The sum as seen now is the running sum of the entries less 20 times the corrections
-made since the reload, so no stored entry is ever rewritten (24 bits, modulo 2^12 ns).
+the last 20 errors, about one sweep of the phase, which cancels most of it. Each error
+enters a 20-entry shift register in units of 2^-12 ns plus the phase corrections made
+before its mark. The sum as seen now is the running sum of the entries less 20 times the
+corrections made since the reload, so no stored entry is ever rewritten (24 bits, modulo
+2^12 ns).
 
 Once the shift register is full, each mark gives one estimate ``s`` (the sum seen now).
 Then:
@@ -68,8 +89,8 @@ Then:
 - ``3/4 x s >> PHASE_SHIFT`` is added once to the next increment (phase correction);
 - ``3/4 x s >> RATE_SHIFT``, with ``s`` limited to +-8 ns (0.4 ns a mark), is added to
   the loop's own increment (rate correction), from stage 1 on;
-- the distance between this mark and the previous one, less its nominal 269.444 ns, is
-  scaled by 2^-6 + 2^-7 + 2^-12 (about 6.4 / 269.4) and kept as a feed of the core rate,
+- the distance between this mark and the previous one, less its nominal 191.667 ns, is
+  scaled by 2^-5 + 2^-9 + 2^-12 (about 6.4 / 191.7) and kept as a feed of the core rate,
   so that a change of the core increment reaches the local increment within two marks.
   A distance more than 0.125 ns from nominal is a step and leaves the feed as it was.
 
@@ -107,9 +128,10 @@ without the limit, wound up past the clock offset, and the loop then locked late
 40 us in several runs.
 
 The sum over 20 marks cancels the catch phase exactly only when 20 marks move it by a
-whole number of cycles. Within 100 ppm of nominal 20 marks move it by 1.93 to 2.10 cycles,
-which leaves a slow ripple in the estimate, and the low gains of the last stage keep most
-of it out of the time.
+whole number of cycles. At nominal clocks 20 marks move it by 1.04 cycles, and with the
+clocks 200 ppm apart by 0.92 to 1.16 cycles. This leaves a ripple in the estimate of up to
+about 0.25 ns, with a period of about 19 marks. The low gains of the last stage keep most
+of it out of the time, and lock looks at a smoothed estimate (below).
 
 Lock and capture
 ~~~~~~~~~~~~~~~~
@@ -125,17 +147,26 @@ We chose these constants:
      - 8 ns, or a mark in another second than the local time and its neighbours
    * - Estimated error
      - the mean of the 20 errors in the shift register, as seen now
+   * - Lock estimate
+     - the estimated error smoothed over about eight marks (``LOCK_SHIFT``)
    * - Lock window
-     - 0.25 ns on the estimated error
+     - 0.15 ns on the lock estimate
    * - Lock count
-     - 16 estimates in a row in the last stage with the estimated error in the window
+     - 16 estimates in a row in the last stage with the lock estimate in the window
 
 A comparison beyond the capture limit reloads the local time with the mark plus the mark
 path and three XGMII cycles (34.3555 ns), clears the lock, the shift register and the
 corrections, and restarts the gain stages. It keeps the learnt increment. A step of the
 core time and a core reset are seen this way at the next mark. The domain's own reset
 clears the time, the increment (back to 6.4 ns), the feed and the lock. The first lock
-therefore comes no sooner than about 92 marks (24.8 us) after a reload.
+therefore comes no sooner than about 92 marks (17.6 us) after a reload.
+
+The lock estimate adds 1/8 of the difference between each new estimate and itself, and
+every phase correction is taken off it at once, as it is from the sum. We smooth it
+because the ripple of a single estimate kept it out of a 0.25 ns window for the lock
+count. Without the smoothing, ``make test-time_local-wide`` found no lock within 40 us at
+XGMII offsets of -105 ppm and below. The smoothed estimate is steady enough for the
+tighter window of 0.15 ns.
 
 Stamps
 ------
@@ -152,7 +183,7 @@ Measured
 --------
 
 ``make test-time_local`` runs one XGMII domain against a C++ model of the core clock: the
-clock adds its increment at every core edge, the marks carry ``T(m - 2)`` every 97 edges,
+clock adds its increment at every core edge, the marks carry ``T(m - 2)`` every 69 edges,
 and the PTP time of each XGMII edge is interpolated linearly between core edges. The core
 clock is at 360 MHz, the XGMII clock at the stated offset. The error is taken at every
 XGMII edge while ``locked`` is high, except from a step or core reset to the reload that it
@@ -167,60 +198,63 @@ causes. The lock time is taken from the start, the domain reset, the step or the
      - Longest lock
    * - nominal
      - both clocks nominal
-     - 0.344 ns
-     - 25.1 us
+     - 0.198 ns
+     - 17.9 us
    * - fast_100ppm
      - XGMII +100 ppm
-     - 0.286 ns
-     - 25.1 us
+     - 0.150 ns
+     - 17.9 us
    * - slow_100ppm
      - XGMII -100 ppm
-     - 0.147 ns
-     - 25.1 us
+     - 0.317 ns
+     - 17.9 us
    * - rate_up
      - XGMII -100 ppm, core increment +100 ppm at 150 us
-     - 0.229 ns
-     - 25.1 us
+     - 0.191 ns
+     - 17.9 us
    * - rate_down
      - XGMII +100 ppm, core increment -100 ppm at 150 us
-     - 0.216 ns
-     - 25.1 us
+     - 0.232 ns
+     - 17.9 us
    * - step_second
      - XGMII +50 ppm, step of +1 s 250 ns at 150 us
-     - 0.151 ns
-     - 25.1 us
+     - 0.206 ns
+     - 17.9 us
    * - step_back
      - XGMII -50 ppm, step of -1,000.5 ns at 150 us
-     - 0.276 ns
-     - 29.2 us
+     - 0.195 ns
+     - 17.9 us
    * - domain_reset
      - XGMII +100 ppm, reset of the domain at 150 us
-     - 0.343 ns
-     - 31.6 us
+     - 0.140 ns
+     - 17.9 us
    * - core_reset
      - XGMII -100 ppm, core reset at 150 us
-     - 0.152 ns
-     - 28.0 us
+     - 0.332 ns
+     - 17.9 us
 
 Every test meets the targets of ``doc/time.rst`` (0.4 ns and 40 us). The stamps built on
-this time match the testbenches' own clock models to within 0.23 ns (``make test-rx_mm``,
+this time match the testbenches' own clock models to within 0.21 ns (``make test-rx_mm``,
 ``make test-tx_mm``, which accept 0.8 ns).
 
 ``make test-time_local-sweep`` (outside CI) first runs 200 us at XGMII offsets of -100,
--75, -50, -25, -16.6, 0, 25, 50, 75 and 100 ppm against a core clock at exactly 360 MHz,
-each with five phases of the first XGMII edge. All 50 runs meet both targets, with a worst
-error of 0.389 ns and a longest lock of 34.3 us. The gains were chosen on a scratch model
-of the loop and on these runs, and the margin on the error is small.
+-75, -50, -25, -18.3, 0, 25, 50, 69.6, 75 and 100 ppm against a core clock at exactly
+360 MHz, each with five phases of the first XGMII edge. At -18.3 and +69.6 ppm the catch
+phase repeats every 19 and every 20 marks. All 55 runs meet both targets, with a worst
+error of 0.317 ns and a longest lock of 17.9 us. It then steps the time by 1.5 s at about
+120 us with the core clock of the top-level testbench (2,778 ps, 80 ppm slow) and XGMII
+offsets of -100, -35, 0, 20, 60 and 100 ppm, five phases each. All 30 runs meet both
+targets, with a worst error of 0.315 ns, and every domain locks again within 17.7 us of
+the step.
 
-It then steps the time by 1.5 s at about 120 us with the core clock of the top-level
-testbench (2,778 ps, 80 ppm slow) and XGMII offsets of -100, -35, 0, 20, 60 and 100 ppm,
-five phases each. 21 of these 30 runs pass. The nine known failures are:
-
-- XGMII -100 ppm, all five phases: the error reaches 0.455 to 0.629 ns. Against this core
-  clock the XGMII clock is about 20 ppm slow, close to the ratio below at which the catch
-  phase repeats every ten marks.
-- XGMII +100 ppm, four of five phases: lock takes 40.2 to 63.5 us. The two clocks are then
-  180 ppm apart, beyond the 100 ppm that the loop was tuned for.
+``make test-time_local-wide`` (outside CI) covers the range of two clocks that are each
+within 100 ppm of nominal. It steps the time as above with the core clock at 360 MHz and
+the XGMII clock from -200 to +200 ppm in steps of 5 ppm, five phases each. 404 of the 405
+runs meet both targets, with a worst error of 0.391 ns and a longest lock of 24.6 us. The
+known failure is at -115 ppm and the phase of 4.70 ns, next to the 18-mark cycle, where
+the error reaches 0.417 ns 2.5 us after the first lock. The gains were chosen on a
+scratch model of the loop for the 97-cycle period and kept, and the margin on the error
+is small near the cycles of 18 and 19 marks.
 
 Limits
 ------
@@ -228,13 +262,10 @@ Limits
 - Between a step (or core reset) and the next mark that a domain sees, up to one mark
   period and four XGMII cycles, the domain stays locked on the old time, so a stamp taken
   then carries the old time without ``UNCERTAIN``.
-- When the XGMII clock is about 16.6 ppm slow against the core clock, the catch phase
-  moves by exactly a tenth of a cycle per mark and repeats every ten marks, so no average
-  resolves the phase better than 0.64 ns, and the error can stay up to 0.32 ns off before
-  any ripple. The sweep meets the targets at this exact ratio with its five phases, but
-  misses the error target a few ppm away (above). This is a property of a fixed mark
-  period: marks whose period varies (97 and 98 core cycles in a pseudo-random order, for
-  example) would keep the catch phase from settling into a short cycle.
+- At the ratios where the catch phase repeats every 18, 19 or 20 marks (-116, -18.3 and
+  +69.6 ppm against a core clock at 360 MHz), no average resolves the phase better than
+  0.32 to 0.36 ns, and the error can stay up to 0.18 ns off before any ripple. The worst
+  errors of the sweeps are found near these ratios.
 - The clock offsets above are those of the XGMII clock against a core clock at exactly
   360 MHz. An offset of the core clock moves the catch phase in the same way.
 - A real first flop can go metastable and catch a toggle one edge late. That widens ``U``

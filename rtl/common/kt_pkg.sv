@@ -211,7 +211,7 @@ package kt_pkg;
   localparam logic [INC_NS_W-1:0] DEFAULT_INC_NS = INC_NS_W'(2);  // 2.777... ns at 360 MHz
   localparam logic [FRAC_W-1:0] DEFAULT_INC_FRAC = 32'hC71C_71C7;
   localparam int unsigned TIME_BUS_DELAY = 2;  // core cycles from the clock to kt_time_if
-  localparam int unsigned TIME_MARK_PERIOD = 97;  // core cycles, prime to the 288-cycle beat
+  localparam int unsigned TIME_MARK_PERIOD = 69;  // core cycles, no short catch cycle near 360 MHz
 
   typedef struct packed {
     logic [SEC_W-1:0]  sec;

@@ -27,15 +27,16 @@ module kt_time_local
   localparam logic [STAGES-1:0][STAGE_COUNT_W-1:0] STAGE_MARKS = {6'd0, 6'd24, 6'd16, 6'd16};
 
   localparam error_t CAPTURE_LIMIT = error_t'(64'd8 << FRAC_W);  // 8 ns
-  // 0.25 ns on the mean of the boxcar, 5 ns on its sum in 2^-12 ns
-  localparam logic signed [23:0] LOCK_WINDOW_SUM = 24'sd20480;
+  // 0.15 ns on the smoothed mean of the boxcar, 3 ns on its sum in 2^-12 ns
+  localparam logic signed [23:0] LOCK_WINDOW_SUM = 24'sd12288;
+  localparam int unsigned LOCK_SHIFT = 3;  // smoothing of the estimate that lock looks at
   localparam logic [GOOD_W-1:0] LOCK_MARKS = 5'd16;
   localparam logic signed [23:0] RATE_SUM_LIMIT = 24'sd32767;  // 8 ns in 2^-12 ns
   localparam error_t RATE_LIMIT = error_t'(64'd1 << (FRAC_W - 3));  // 0.125 ns a mark
 
   // MARK DETECTION
-  // The mark is a bundled-data crossing: its value is held for 97 core cycles from the edge
-  // that flips the toggle, and it is read only after the toggle has passed the
+  // The mark is a bundled-data crossing: its value is held for a whole mark period from the
+  // edge that flips the toggle, and it is read only after the toggle has passed the
   // synchronizer, by which time it is stable.
   logic toggle_seen;
   logic toggle_last_q;
@@ -170,12 +171,12 @@ module kt_time_local
   end
 
   // A distance far from the nominal one is a step, and leaves the rate as it was.
-  // The feed is the rate error of one mark scaled by 6.4 / 269.4, about 2^-6 + 2^-7 + 2^-12.
+  // The feed is the rate error of one mark scaled by 6.4 / 191.7, about 2^-5 + 2^-9 + 2^-12.
   logic rate_feed_valid;
 
   assign rate_feed_valid = distance_valid_q && (distance_error_q < DISTANCE_W'(RATE_LIMIT)) &&
       (distance_error_q > -DISTANCE_W'(RATE_LIMIT));
-  assign rate_feed = STEP_W'(distance_error_q >>> 6) + STEP_W'(distance_error_q >>> 7) +
+  assign rate_feed = STEP_W'(distance_error_q >>> 5) + STEP_W'(distance_error_q >>> 9) +
       STEP_W'(distance_error_q >>> 12);
 
   // BOXCAR
@@ -264,7 +265,6 @@ module kt_time_local
   assign phase_step = STEP_W'(phase_box) <<< BOX_SHIFT;
   assign rate_step = STEP_W'((seen_wide >>> RATE_SHIFT[stage_q]) -
                              (seen_wide >>> (RATE_SHIFT[stage_q] + 2)));
-  assign in_window = (seen_sum < LOCK_WINDOW_SUM) && (seen_sum > -LOCK_WINDOW_SUM);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -349,8 +349,37 @@ module kt_time_local
     end
   end
 
+  // LOCK ESTIMATE
+  // Lock looks at the estimates smoothed over about eight marks. A single estimate ripples
+  // by up to 0.25 ns when the sweep of the catch phase does not fit the boxcar, as with
+  // clocks 150 ppm apart, and then rarely stays in the window for the lock count. Each phase
+  // correction is taken off at once, as it is from the sum.
+  box_t lock_sum_q;
+  box_t lock_next;
+
+  assign lock_next = lock_sum_q + ((seen_sum - lock_sum_q) >>> LOCK_SHIFT);
+  assign in_window = (lock_next < LOCK_WINDOW_SUM) && (lock_next > -LOCK_WINDOW_SUM);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lock_sum_q <= '0;
+    end else if (error_valid_q && reload_q) begin
+      lock_sum_q <= '0;
+    end else if (estimate_q) begin
+      lock_sum_q <= lock_next - (phase_box <<< 4) - (phase_box <<< 2);
+    end
+  end
+
   assign local_time = time_q;
   assign locked     = locked_q;
   assign uncertain  = !locked_q;
+
+  // CHECKS
+  if (TIME_MARK_PERIOD != 69) begin : gen_mark_period
+    $error(
+        "kt_time_local scales its rate feed for marks 69 core cycles apart, not %0d",
+        TIME_MARK_PERIOD
+    );
+  end
 
 endmodule

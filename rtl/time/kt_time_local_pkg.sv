@@ -10,8 +10,9 @@ package kt_time_local_pkg;
   localparam logic [OFFSET_W-1:0] MARK_PATH_DELAY = {30'd15, 32'h27D2_7D28};
   // Three XGMII cycles more, from the compared edge to the edge that takes a reload
   localparam logic [OFFSET_W-1:0] RELOAD_DELAY = {30'd34, 32'h5B05_B05B};
-  // 97 core cycles at the reset increment, the nominal distance of two marks
-  localparam logic [OFFSET_W-1:0] MARK_DISTANCE = {30'd269, 32'h71C7_1C67};
+  // One mark period at the reset increment, the nominal distance of two marks
+  localparam logic [OFFSET_W-1:0] MARK_DISTANCE = OFFSET_W'(TIME_MARK_PERIOD) *
+      OFFSET_W'({DEFAULT_INC_NS, DEFAULT_INC_FRAC});
 
   // Signed error in 2^-32 ns, eight bits of whole ns
   localparam int unsigned ERROR_W = 8 + FRAC_W;

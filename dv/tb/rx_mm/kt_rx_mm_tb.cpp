@@ -23,10 +23,10 @@ namespace {
 constexpr unsigned RESET_CYCLES = 10;
 constexpr uint64_t QUIET_CORE_CYCLES = 400;
 
-// Core time model: the reset increment at every core edge out of reset, a mark every 97
+// Core time model: the reset increment at every core edge out of reset, a mark every 69
 // edges carrying the time of two edges before. A stamp must match the model to 0.8 ns.
 constexpr double CORE_INC_NS = 2.0 + 0xC71C71C7 / 4294967296.0;
-constexpr uint64_t MARK_PERIOD = 97;
+constexpr uint64_t MARK_PERIOD = 69;
 constexpr double STAMP_TOLERANCE_NS = 0.8 + 1.0 / 256.0;
 constexpr double OCTET_NS = 0.8;
 

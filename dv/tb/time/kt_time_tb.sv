@@ -11,7 +11,7 @@ module kt_time_tb #(
   // therefore the request edge less this.
   localparam int unsigned HOST_REQ_DELAY = 1;
   localparam int unsigned EFFECT = 4 - HOST_REQ_DELAY;  // request edge to W+4
-  localparam int unsigned MARK_PERIOD = 97;
+  localparam int unsigned MARK_PERIOD = 69;
   localparam int unsigned HISTORY = 4096;
   localparam int unsigned ACK_LIMIT = 64;
   localparam int unsigned WATCHDOG = 4_500_000;
@@ -274,7 +274,7 @@ module kt_time_tb #(
 
   // CHECKS OF EVERY CYCLE
   // After edge n: the bus holds T(n - 2), the step pulse marks the first value with a
-  // step, the mark is T(m - 2) of the last multiple m of 97, and pps follows the model.
+  // step, the mark is T(m - 2) of the last multiple m of 69, and pps follows the model.
   int unsigned pps_events = 0;
   int unsigned drop_events = 0;
   int unsigned lock_events = 0;

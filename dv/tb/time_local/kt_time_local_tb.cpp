@@ -18,7 +18,7 @@ constexpr wide_t kNs = wide_t(1) << 32;
 constexpr wide_t kSecond = kNs * 1000000000;
 constexpr double kCorePeriod = 1000.0 / 360.0;  // ns
 constexpr double kXgmiiPeriod = 6.4;
-constexpr int kMarkPeriod = 97;
+constexpr int kMarkPeriod = 69;
 constexpr int kBusDelay = 2;
 constexpr wide_t kDefaultInc = (wide_t(2) << 32) + 0xC71C71C7;
 
@@ -40,7 +40,7 @@ struct Settings {
   uint64_t start_time_s = 0;  // core time at the first edge, whole seconds
 };
 
-// Independent model of the core clock: T(n) = T(n - 1) + increment, marks every 97 edges.
+// Independent model of the core clock: T(n) = T(n - 1) + increment, marks every 69 edges.
 struct CoreModel {
   wide_t time = 0;  // T(n)
   wide_t inc = kDefaultInc;
@@ -274,7 +274,9 @@ std::vector<Settings> tests() {
 // Longer sweep, outside the CI test set: more clock offsets and phases of the first edge.
 std::vector<Settings> sweep_tests() {
   std::vector<Settings> list;
-  const double offsets[] = {-100.0, -75.0, -50.0, -25.0, -16.6, 0.0, 25.0, 50.0, 75.0, 100.0};
+  // -18.3 and +69.6 ppm: the catch phase repeats every 19 and every 20 marks
+  const double offsets[] = {-100.0, -75.0, -50.0, -25.0, -18.3, 0.0,
+                            25.0,   50.0,  69.6,  75.0,  100.0};
   const double phases[] = {0.37, 2.1, 3.31, 4.7, 5.9};
   for (double ppm : offsets) {
     for (double phase : phases) {
@@ -309,6 +311,29 @@ std::vector<Settings> sweep_tests() {
   return list;
 }
 
+// Outside CI: the XGMII clock up to 200 ppm either way of a core clock at 360 MHz, with a
+// step, the range of two clocks each within 100 ppm of nominal
+std::vector<Settings> wide_tests() {
+  std::vector<Settings> list;
+  const double phases[] = {0.37, 2.1, 3.31, 4.7, 5.9};
+  for (int step = -40; step <= 40; step++) {
+    for (double phase : phases) {
+      Settings s;
+      char name[64];
+      s.xgmii_ppm = 5.0 * step;
+      std::snprintf(name, sizeof name, "wide_%+.1fppm_%.2fns", s.xgmii_ppm, phase);
+      s.name = name;
+      s.phase = phase;
+      s.start_time_s = 2;
+      s.step_at = 120000.0 + 37.0 * phase;
+      s.step = kSecond + kSecond / 2;
+      s.run_ns = 240000.0;
+      list.push_back(s);
+    }
+  }
+  return list;
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -316,13 +341,15 @@ int main(int argc, char **argv) {
   std::string only;
   bool list = false;
   bool sweep = false;
+  bool wide = false;
   for (int i = 1; i < argc; i++) {
     if (!strcmp(argv[i], "--list")) list = true;
     if (!strcmp(argv[i], "--sweep")) sweep = true;
+    if (!strcmp(argv[i], "--wide")) wide = true;
     if (!strncmp(argv[i], "--test=", 7)) only = argv[i] + 7;
   }
   int failed = 0, passed = 0;
-  for (const Settings &s : sweep ? sweep_tests() : tests()) {
+  for (const Settings &s : wide ? wide_tests() : sweep ? sweep_tests() : tests()) {
     if (list) {
       printf("%s\n", s.name.c_str());
       continue;

@@ -10,12 +10,9 @@ TEST_TARGETS += test-time_local
 
 # Tests that fail on the current design, listed in the README's known issues. They still
 # run, and their failure is reported without failing the target.
-TIME_LOCAL_KNOWN_FAIL := sweep_step_-100.0ppm_0.37ns sweep_step_-100.0ppm_2.10ns \
-	sweep_step_-100.0ppm_3.31ns sweep_step_-100.0ppm_4.70ns sweep_step_-100.0ppm_5.90ns \
-	sweep_step_+100.0ppm_0.37ns sweep_step_+100.0ppm_2.10ns sweep_step_+100.0ppm_4.70ns \
-	sweep_step_+100.0ppm_5.90ns
+TIME_LOCAL_KNOWN_FAIL := wide_-115.0ppm_4.70ns
 
-.PHONY: test-time_local test-time_local-sweep
+.PHONY: test-time_local test-time_local-sweep test-time_local-wide
 $(TIME_LOCAL_TB_BIN): $(TIME_LOCAL_TB_SOURCES) $(TIME_LOCAL_TB_CPP)
 	mkdir -p $(TIME_LOCAL_TB_DIR)
 	$(VERILATE) $(VERILATE_FLAGS) --cc --exe --build -Mdir $(TIME_LOCAL_TB_DIR) \
@@ -46,3 +43,7 @@ test-time_local: $(TIME_LOCAL_TB_BIN)
 # More clock offsets and phases, outside the CI test set
 test-time_local-sweep: $(TIME_LOCAL_TB_BIN)
 	$(call time_local_run,--sweep)
+
+# Clocks up to 200 ppm apart in steps of 5 ppm, outside the CI test set
+test-time_local-wide: $(TIME_LOCAL_TB_BIN)
+	$(call time_local_run,--wide)
