@@ -29,14 +29,13 @@ TOP_TESTS := registers line_rate line_rate_preempt reassembly latency preempt_ed
 
 # Tests that fail on the current design, listed in the README's known issues. They still
 # run, and their failure is reported without failing the target.
-# time_rx_stamps: transmit domains whose clock is 100 ppm slow lock 50 to 64 us after a step
 # gate tests: the gate lists are not built yet, so the scheduler window answers the gate
 # registers with an error and sched_gates stays tied open
 # shaper_rates, shaper_rv2_5, timed_apply, gcl_depth: the shapers are not built and the gate
 # lists are not wired into the scheduler, so their registers answer with an error
 # strict_two_classes: without commit at start a class-1 frame is picked between every two
 # class-3 frames (RV2-3)
-TOP_KNOWN_FAIL := time_rx_stamps $(TOP_GATE_TESTS) shaper_rates shaper_rv2_5 strict_two_classes \
+TOP_KNOWN_FAIL := $(TOP_GATE_TESTS) shaper_rates shaper_rv2_5 strict_two_classes \
 	timed_apply gcl_depth
 
 # More start states: every flop starts at random values drawn from the seed
