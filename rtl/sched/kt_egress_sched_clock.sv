@@ -2,11 +2,11 @@
 module kt_egress_sched_clock
   import kt_pkg::*;
 (
-    input  logic               clk,
-    input  logic               rst_n,
-           kt_time_if.snk      time_bus,
-    output sched_time_t        now_ns,    // floor of T(n) as sampled at edge n
-    output logic               step       // with the first stepped now_ns
+    input  logic          clk,
+    input  logic          rst_n,
+           kt_time_if.snk time_bus,
+    output sched_time_t   now_ns,    // floor of T(n) as sampled at edge n
+    output logic          step       // with the first stepped now_ns
 );
 
   // The product sec x 10^9 is summed from the signed digits of 10^9,
@@ -87,11 +87,11 @@ module kt_egress_sched_clock
   // INCREMENT
   // Measured between consecutive bus values, fraction first. A stepped value is skipped,
   // so the increment of the cycles before the step stands in for it.
-  logic [       FRAC_W:0] frac_difference_q;
-  logic [ LOW_NS_W-1:0] ns_current_q;
-  logic [ LOW_NS_W-1:0] ns_previous_q;
-  logic                 difference_valid_q;
-  logic [    INC_W-1:0] increment_q;
+  logic [    FRAC_W:0] frac_difference_q;
+  logic [LOW_NS_W-1:0] ns_current_q;
+  logic [LOW_NS_W-1:0] ns_previous_q;
+  logic                difference_valid_q;
+  logic [   INC_W-1:0] increment_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -167,10 +167,9 @@ module kt_egress_sched_clock
 
   always_comb begin
     for (int p = 0; p < PARTS; p++) begin
-      plus_1[p]  = part_plus(bus_sec_q, bus_ns_q, p);
+      plus_1[p] = part_plus(bus_sec_q, bus_ns_q, p);
       minus_1[p] = part_minus(bus_sec_q, p);
-      low_1[p]   = {1'b0, plus_1[p][HALF_W-1:0]} + {1'b0, ~minus_1[p][HALF_W-1:0]} +
-          (HALF_W + 1)'(1);
+      low_1[p] = {1'b0, plus_1[p][HALF_W-1:0]} + {1'b0, ~minus_1[p][HALF_W-1:0]} + (HALF_W + 1)'(1);
     end
   end
 

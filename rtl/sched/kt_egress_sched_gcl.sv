@@ -105,13 +105,13 @@ module kt_egress_sched_gcl
   logic                      base_write;
   logic                      clear_write;
 
-  assign write       = req && we;
-  assign read        = req && !we;
-  assign mapped      = word <= ENTRY_CTL;
-  assign arm_write   = write && word == GATE_CTL && wstrb[1] && wdata[ARM_BIT];
-  assign stop_write  = write && word == GATE_CTL && wstrb[1] && wdata[STOP_BIT];
+  assign write = req && we;
+  assign read = req && !we;
+  assign mapped = word <= ENTRY_CTL;
+  assign arm_write = write && word == GATE_CTL && wstrb[1] && wdata[ARM_BIT];
+  assign stop_write = write && word == GATE_CTL && wstrb[1] && wdata[STOP_BIT];
   assign entry_write = write && word == ENTRY_CTL && wstrb != '0 && !armed_q;
-  assign entry_read  = read && (word == ENTRY_INTERVAL || word == ENTRY_CTL);
+  assign entry_read = read && (word == ENTRY_INTERVAL || word == ENTRY_CTL);
   assign base_write  = write && (word == ADMIN_BASE_NS || word == ADMIN_BASE_SEC_LO ||
       word == ADMIN_BASE_SEC_HI);
   assign clear_write = write && word == GATE_STATUS && wstrb[0];
@@ -297,8 +297,7 @@ module kt_egress_sched_gcl
 
   assign arm_decide = arm_wait_q && base_ready;
   assign arm_past = base_q < now_lead_q;
-  assign arm_config = cycle_time_q == '0 || length_q == '0 ||
-      length_q > ADMIN_LENGTH_W'(GCL_DEPTH);
+  assign arm_config = cycle_time_q == '0 || length_q == '0 || length_q > ADMIN_LENGTH_W'(GCL_DEPTH);
   assign arm_busy = armed_q && !stop_q;
   assign arm_ok = arm_decide && !arm_past && !arm_config && !arm_busy;
   assign arm_accept = arm_ok && !step;
@@ -418,6 +417,7 @@ module kt_egress_sched_gcl
 
   // LOOKAHEAD AND WALKER
   logic [1:0] head_valid;
+  logic [1:0] head_reached;
   sched_time_t head_start[2];
   logic [NUM_CLASSES-1:0] head_gates[2];
   logic [1:0] head_op[2];
@@ -436,6 +436,7 @@ module kt_egress_sched_gcl
   ) u_lookahead (
       .clk            (clk),
       .rst_n          (rst_n),
+      .now_ns         (now_ns),
       .read_limit     (read_limit_q),
       .stop           (stop),
       .arm            (arm_q),
@@ -449,13 +450,14 @@ module kt_egress_sched_gcl
       .host_read      (host_read_q),
       .host_addr      ({!oper_bank, entry_index_q}),
       .host_grant     (host_grant),
-      .head_valid(head_valid),
-      .head_start(head_start),
-      .head_gates(head_gates),
-      .head_op(head_op),
-      .head_first(head_first),
-      .head_bank(head_bank),
-      .head_index(head_index),
+      .head_valid     (head_valid),
+      .head_reached   (head_reached),
+      .head_start     (head_start),
+      .head_gates     (head_gates),
+      .head_op        (head_op),
+      .head_first     (head_first),
+      .head_bank      (head_bank),
+      .head_index     (head_index),
       .pop            (pop),
       .in_window      (in_window),
       .window_begin   (window_begin),
@@ -477,6 +479,7 @@ module kt_egress_sched_gcl
       .stop           (stop),
       .gate_default   (gate_default_q),
       .head_valid     (head_valid),
+      .head_reached   (head_reached),
       .head_start     (head_start),
       .head_gates     (head_gates),
       .head_op        (head_op),

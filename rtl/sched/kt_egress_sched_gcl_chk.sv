@@ -4,26 +4,27 @@ module kt_egress_sched_gcl_chk
 #(
     parameter int unsigned COUNT_W = $clog2(LOOKAHEAD_ENTRIES + 1)
 ) (
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic                                req,
-    input logic                                ack,
-    input logic        [        COUNT_W-1:0]   count,
-    input logic        [                1:0]   pop,
-    input logic                                push,
-    input sched_time_t                         push_start,
-    input logic                                reader_armed,
-    input sched_time_t                         armed_base,
-    input sched_time_t                         slot_start     [LOOKAHEAD_ENTRIES],
-    input logic                                reader_read,
-    input logic                                read_bank,
-    input logic                                entry_write,
-    input logic                                write_bank,
-    input logic                                running,
-    input logic                                list_on,
-    input logic        [    NUM_CLASSES-1:0]   gates,
-    input logic        [    NUM_CLASSES-1:0]   gate_default,
-    input logic                                hold
+    input logic clk,
+    input logic rst_n,
+    input logic req,
+    input logic ack,
+    input logic [COUNT_W-1:0] count,
+    input logic [1:0] pop,
+    input logic [1:0] applied,  // slots at the head applied and not yet removed
+    input logic push,
+    input sched_time_t push_start,
+    input logic reader_armed,
+    input sched_time_t armed_base,
+    input sched_time_t slot_start[LOOKAHEAD_ENTRIES],
+    input logic reader_read,
+    input logic read_bank,
+    input logic entry_write,
+    input logic write_bank,
+    input logic running,
+    input logic list_on,
+    input logic [NUM_CLASSES-1:0] gates,
+    input logic [NUM_CLASSES-1:0] gate_default,
+    input logic hold
 );
 
   // ANSWERS
@@ -61,8 +62,8 @@ module kt_egress_sched_gcl_chk
   assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_W'(LOOKAHEAD_ENTRIES));
 
   a_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) COUNT_W'(pop) <= count)
-  else $error("pop of %0d entries from a buffer of %0d", pop, count);
+  assert property (@(posedge clk) disable iff (!rst_n) COUNT_W'(pop) + COUNT_W'(applied) <= count)
+  else $error("%0d entries applied from a buffer of %0d with %0d applied", pop, count, applied);
 
   for (genvar slot = 0; slot + 1 < LOOKAHEAD_ENTRIES; slot++) begin : gen_order
     a_order :
@@ -85,8 +86,11 @@ module kt_egress_sched_gcl_chk
 
   // IDLE STATE
   a_default_gates :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !running && $past(rst_n) |-> gates == $past(gate_default))
+  assert property (@(posedge clk) disable iff (!rst_n) !running && $past(
+      rst_n
+  ) |-> gates == $past(
+      gate_default
+  ))
   else $error("gates %02x while no list runs, GATE_DEFAULT %02x", gates, $past(gate_default));
 
   a_idle_hold :
@@ -102,6 +106,7 @@ bind kt_egress_sched_gcl kt_egress_sched_gcl_chk u_gcl_chk (
     .ack         (ack),
     .count       (u_lookahead.count_q),
     .pop         (u_lookahead.pop),
+    .applied     (u_lookahead.applied_q),
     .push        (u_lookahead.push),
     .push_start  (u_lookahead.start_q),
     .reader_armed(u_lookahead.armed_q),

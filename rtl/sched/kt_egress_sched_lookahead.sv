@@ -10,97 +10,114 @@ module kt_egress_sched_lookahead
 ) (
     input logic        clk,
     input logic        rst_n,
+    input sched_time_t now_ns,
     input sched_time_t read_limit,  // no entry at or after this time is read
     input logic        stop,
 
     // ARMING
-    input logic                      arm,
-    input logic                      arm_bank,
-    input sched_time_t               arm_base,
-    input logic [GCL_INTERVAL_W-1:0] arm_cycle,
-    input logic [      LENGTH_W-1:0] arm_length,
+    input logic                             arm,
+    input logic                             arm_bank,
+    input sched_time_t                      arm_base,
+    input logic        [GCL_INTERVAL_W-1:0] arm_cycle,
+    input logic        [      LENGTH_W-1:0] arm_length,
 
     // LIST RAM READ PORT
-    output logic                     ram_read,
-    output logic       [ADDR_W-1:0]  ram_addr,
-    input  gcl_entry_t               ram_data,
-    input  logic                     host_read,   // held until granted
-    input  logic       [ADDR_W-1:0]  host_addr,
-    output logic                     host_grant,  // ram_data holds the entry one cycle later
+    output logic                    ram_read,
+    output logic       [ADDR_W-1:0] ram_addr,
+    input  gcl_entry_t              ram_data,
+    input  logic                    host_read,  // held until granted
+    input  logic       [ADDR_W-1:0] host_addr,
+    output logic                    host_grant, // ram_data holds the entry one cycle later
 
     // HEAD OF THE BUFFER
     output logic        [            1:0] head_valid,
-    output sched_time_t                   head_start [2],
-    output logic        [NUM_CLASSES-1:0] head_gates [2],
-    output logic        [            1:0] head_op    [2],
-    output logic        [            1:0] head_first,         // first entry of a new list
+    output logic        [            1:0] head_reached,     // the head entry's start is reached
+    output sched_time_t                   head_start  [2],
+    output logic        [NUM_CLASSES-1:0] head_gates  [2],
+    output logic        [            1:0] head_op     [2],
+    output logic        [            1:0] head_first,       // first entry of a new list
     output logic        [            1:0] head_bank,
-    output logic        [    INDEX_W-1:0] head_index [2],
+    output logic        [    INDEX_W-1:0] head_index  [2],
     input  logic        [            1:0] pop,
 
     // DERIVED TIMES
-    input  logic                           in_window,
-    input  sched_time_t                    window_begin,
-    input  logic        [GUARD_BAND_W-1:0] guard_band,
-    output logic                           list_on,          // a list runs or is armed
-    output sched_time_t                    close_time     [NUM_CLASSES],
-    output sched_time_t                    window_start,
-    output sched_time_t                    hold_time,
-    output logic                           next_hold_valid,
-    output sched_time_t                    next_hold_time    // HOLD time of the next window
+    input logic in_window,
+    input sched_time_t window_begin,
+    input logic [GUARD_BAND_W-1:0] guard_band,
+    output logic list_on,  // a list runs or is armed
+    output sched_time_t close_time[NUM_CLASSES],
+    output sched_time_t window_start,
+    output sched_time_t hold_time,
+    output logic next_hold_valid,
+    output sched_time_t next_hold_time  // HOLD time of the next window
 );
 
   localparam int unsigned COUNT_W = $clog2(SLOTS + 1);
   localparam int unsigned HALF_W = SCHED_TIME_W / 2;
 
   // ARMED LIST
-  logic                      armed_q;
-  logic                      armed_bank_q;
-  sched_time_t               armed_base_q;
+  logic armed_q;
+  logic armed_bank_q;
+  sched_time_t armed_base_q;
   logic [GCL_INTERVAL_W-1:0] armed_cycle_q;
-  sched_time_t               armed_end_q;  // end of the first cycle, high half one edge late
-  logic                      armed_end_carry_q;
-  logic                      armed_ready_q;
-  logic [      LENGTH_W-1:0] armed_length_q;
+  sched_time_t armed_end_q;  // end of the first cycle, high half one edge late
+  logic armed_end_carry_q;
+  logic armed_ready_q;
+  logic [LENGTH_W-1:0] armed_length_q;
 
   // READER POSITION
-  logic                      active_q;
-  logic                      bank_q;
-  logic [      LENGTH_W-1:0] length_q;
+  logic active_q;
+  logic bank_q;
+  logic [LENGTH_W-1:0] length_q;
   logic [GCL_INTERVAL_W-1:0] cycle_q;
-  logic [       INDEX_W-1:0] index_q;
-  sched_time_t               start_q;  // start of the entry at index_q
-  sched_time_t               cycle_end_q;
-  sched_time_t               end_next_q;  // cycle_end_q + cycle_q, high half one edge late
-  logic                      end_carry_q;
-  logic                      end_high_due_q;
+  logic [INDEX_W-1:0] index_q;
+  sched_time_t start_q;  // start of the entry at index_q
+  logic start_high_due_q;  // the high half of start_q owes a carry
+  sched_time_t cycle_end_q;
+  sched_time_t end_next_q;  // cycle_end_q + cycle_q, high half one edge late
+  logic end_carry_q;
+  logic end_high_due_q;
   logic [GCL_INTERVAL_W-1:0] remain_q;  // cycle_end_q - start_q
-  logic                      first_q;  // the next entry pushed opens a new list
-  logic                      data_q;  // the entry at index_q arrives from the RAM
+  logic first_q;  // the next entry pushed opens a new list
+  logic data_q;  // the entry at index_q arrives from the RAM
 
-  logic [       COUNT_W-1:0] count_q;
+  logic [COUNT_W-1:0] count_q;  // slots in use, applied ones included
+  logic [1:0] applied_q;  // slots at the head already applied by the walker
+  logic [COUNT_W-1:0] kept;  // slots in use less those applied
 
   // BUFFER SLOTS, HEAD FIRST
-  logic        [      SLOTS-1:0] slot_valid;
-  sched_time_t                   slot_start [SLOTS];
-  logic        [NUM_CLASSES-1:0] slot_gates [SLOTS];
-  logic        [            1:0] slot_op    [SLOTS];
-  logic        [      SLOTS-1:0] slot_first;
-  logic        [      SLOTS-1:0] slot_bank;
-  logic        [    INDEX_W-1:0] slot_index [SLOTS];
+  logic [SLOTS-1:0] slot_valid;
+  sched_time_t slot_start[SLOTS];
+  logic [NUM_CLASSES-1:0] slot_gates[SLOTS];
+  logic [1:0] slot_op[SLOTS];
+  logic [SLOTS-1:0] slot_first;
+  logic [SLOTS-1:0] slot_bank;
+  logic [INDEX_W-1:0] slot_index[SLOTS];
+
+  // Times are compared in halves, so that the two 32-bit compares run side by side.
+  function automatic logic at_or_after(sched_time_t time_value, sched_time_t start);
+    logic [HALF_W-1:0] time_high;
+    logic [HALF_W-1:0] start_high;
+    time_high  = time_value[SCHED_TIME_W-1:HALF_W];
+    start_high = start[SCHED_TIME_W-1:HALF_W];
+    return time_high > start_high ||
+        (time_high == start_high && time_value[HALF_W-1:0] >= start[HALF_W-1:0]);
+  endfunction
 
   // ISSUE
   // A base time ahead of the position, or an idle reader, switches the reader over in a
   // cycle of its own. Reads stop short of read_limit, so that every buffered entry starts
   // before any base time that arming can still accept.
-  logic                      past_base;
-  logic                      switch_over;
-  logic                      reader_read;
+  logic past_base;
+  logic below_limit;
+  logic switch_over;
+  logic reader_read;
 
-  assign past_base = !active_q || (start_q >= armed_base_q);
-  assign switch_over = armed_q && armed_ready_q && past_base && !data_q;
-  assign reader_read = active_q && !switch_over && !data_q && (count_q < COUNT_W'(SLOTS)) &&
-      (start_q < read_limit);
+  assign past_base = !active_q || at_or_after(start_q, armed_base_q);
+  assign switch_over = armed_q && armed_ready_q && past_base && !data_q && !start_high_due_q;
+  assign below_limit = !at_or_after(start_q, read_limit);
+  assign reader_read = active_q && !switch_over && !data_q && !start_high_due_q &&
+      (kept < COUNT_W'(SLOTS)) && below_limit;
 
   assign ram_read = reader_read || host_read;
   assign ram_addr = reader_read ? {bank_q, index_q} : host_addr;
@@ -108,6 +125,7 @@ module kt_egress_sched_lookahead
 
   // ENTRY FROM THE RAM
   logic [GCL_INTERVAL_W-1:0] interval;
+  logic [          HALF_W:0] start_low_sum;
   logic                      last_entry;
   logic                      cut;
   logic                      wrap;
@@ -118,6 +136,7 @@ module kt_egress_sched_lookahead
   assign cut = interval >= remain_q;
   assign wrap = last_entry || cut;
   assign push = data_q && (interval != '0);
+  assign start_low_sum = {1'b0, start_q[HALF_W-1:0]} + (HALF_W + 1)'(interval);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -129,9 +148,9 @@ module kt_egress_sched_lookahead
 
   always_ff @(posedge clk) begin
     if (arm) begin
-      armed_bank_q   <= arm_bank;
-      armed_base_q   <= arm_base;
-      armed_cycle_q  <= arm_cycle;
+      armed_bank_q <= arm_bank;
+      armed_base_q <= arm_base;
+      armed_cycle_q <= arm_cycle;
       armed_length_q <= arm_length;
       {armed_end_carry_q, armed_end_q[HALF_W-1:0]} <=
           {1'b0, arm_base[HALF_W-1:0]} + (HALF_W + 1)'(arm_cycle);
@@ -157,16 +176,21 @@ module kt_egress_sched_lookahead
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      active_q       <= 1'b0;
-      first_q        <= 1'b0;
-      end_high_due_q <= 1'b0;
-      data_q         <= 1'b0;
+      active_q         <= 1'b0;
+      first_q          <= 1'b0;
+      end_high_due_q   <= 1'b0;
+      start_high_due_q <= 1'b0;
+      data_q           <= 1'b0;
     end else if (stop) begin
-      active_q       <= 1'b0;
-      first_q        <= 1'b0;
-      end_high_due_q <= 1'b0;
-      data_q         <= 1'b0;
+      active_q         <= 1'b0;
+      first_q          <= 1'b0;
+      end_high_due_q   <= 1'b0;
+      start_high_due_q <= 1'b0;
+      data_q           <= 1'b0;
     end else begin
+      if (data_q || start_high_due_q) begin
+        start_high_due_q <= data_q && !wrap && start_low_sum[HALF_W];
+      end
       if (switch_over) begin
         active_q <= 1'b1;
       end
@@ -196,62 +220,64 @@ module kt_egress_sched_lookahead
       {end_carry_q, end_next_q[HALF_W-1:0]} <=
           {1'b0, end_next_q[HALF_W-1:0]} + (HALF_W + 1)'(cycle_q);
     end else if (end_high_due_q) begin
-      end_next_q[SCHED_TIME_W-1:HALF_W] <=
-          end_next_q[SCHED_TIME_W-1:HALF_W] + HALF_W'(end_carry_q);
+      end_next_q[SCHED_TIME_W-1:HALF_W] <= end_next_q[SCHED_TIME_W-1:HALF_W] + HALF_W'(end_carry_q);
     end
   end
 
   always_ff @(posedge clk) begin
     if (switch_over) begin
-      bank_q      <= armed_bank_q;
-      length_q    <= armed_length_q;
-      cycle_q     <= armed_cycle_q;
-      index_q     <= '0;
-      start_q     <= armed_base_q;
-      remain_q    <= armed_cycle_q;
+      bank_q   <= armed_bank_q;
+      length_q <= armed_length_q;
+      cycle_q  <= armed_cycle_q;
+      index_q  <= '0;
+      start_q  <= armed_base_q;
+      remain_q <= armed_cycle_q;
     end else begin
+      // The high half of a start takes its carry one edge late, and the reader waits for it.
       if (data_q) begin
-        index_q  <= wrap ? '0 : index_q + INDEX_W'(1);
-        start_q  <= wrap ? cycle_end_q : start_q + SCHED_TIME_W'(interval);
+        index_q <= wrap ? '0 : index_q + INDEX_W'(1);
+        start_q <= wrap ? cycle_end_q : {start_q[SCHED_TIME_W-1:HALF_W], start_low_sum[HALF_W-1:0]};
         remain_q <= wrap ? cycle_q : remain_q - interval;
+      end else if (start_high_due_q) begin
+        start_q[SCHED_TIME_W-1:HALF_W] <= start_q[SCHED_TIME_W-1:HALF_W] + HALF_W'(1);
       end
     end
   end
 
   // BUFFER
-  // A shift register with the head in slot 0. The walker pops up to two entries, and the
-  // entry read lands behind those that stay.
-  logic [COUNT_W-1:0] count_next;
-
-  assign count_next = count_q - COUNT_W'(pop) + COUNT_W'(push);
+  // A shift register with the head in slot 0. The entries that the walker applies at an
+  // edge leave the buffer at the next edge, so that the walker's compare only sets
+  // applied_q and never steers the slots. Until then they are skipped.
+  assign kept = count_q - COUNT_W'(applied_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      count_q <= '0;
+      count_q   <= '0;
+      applied_q <= '0;
     end else if (stop) begin
-      count_q <= '0;
-    end else if (push || (pop != 2'd0)) begin
-      count_q <= count_next;
+      count_q   <= '0;
+      applied_q <= '0;
+    end else if (push || (applied_q != 2'd0) || (pop != 2'd0)) begin
+      count_q   <= kept + COUNT_W'(push);
+      applied_q <= pop;
     end
   end
 
-  // Where the entry read lands is worked out for each pop count ahead of the walker's
-  // compare, which then only selects.
   for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_slot
     localparam int unsigned NEXT = slot + 1 < SLOTS ? slot + 1 : slot;
     localparam int unsigned AFTER = slot + 2 < SLOTS ? slot + 2 : slot;
-    logic [2:0] land;  // the entry read lands here after popping 0, 1 or 2
     logic load_new;
     logic load_next;
     logic load_after;
 
-    assign land[0] = push && (count_q == COUNT_W'(slot));
-    assign land[1] = push && (count_q == COUNT_W'(slot + 1));
-    assign land[2] = push && (count_q == COUNT_W'(slot + 2));
-    assign load_new = pop == 2'd2 ? land[2] : pop == 2'd1 ? land[1] : land[0];
-    assign load_next = pop == 2'd1 && !land[1];
-    assign load_after = pop == 2'd2 && !land[2];
-    assign slot_valid[slot] = count_q > COUNT_W'(slot);
+    assign load_new   = push && (kept == COUNT_W'(slot));
+    assign load_next  = applied_q == 2'd1;
+    assign load_after = applied_q == 2'd2;
+    if (slot < 2) begin : gen_skipped
+      assign slot_valid[slot] = (count_q > COUNT_W'(slot)) && (applied_q <= 2'(slot));
+    end else begin : gen_kept
+      assign slot_valid[slot] = count_q > COUNT_W'(slot);
+    end
 
     always_ff @(posedge clk) begin
       if (load_new) begin
@@ -299,7 +325,7 @@ module kt_egress_sched_lookahead
   end
 
   // CLOSE TIMES AND WINDOW
-  sched_time_t close_found [NUM_CLASSES];
+  sched_time_t close_found  [NUM_CLASSES];
   sched_time_t window_found;
   logic        window_seen;
   logic        window_state;
@@ -339,7 +365,7 @@ module kt_egress_sched_lookahead
     end
   end
 
-  sched_time_t close_time_q   [NUM_CLASSES];
+  sched_time_t close_time_q        [NUM_CLASSES];
   sched_time_t window_start_q;
   sched_time_t next_window_q;
   logic        next_window_valid_q;
@@ -392,23 +418,60 @@ module kt_egress_sched_lookahead
       next_hold_time_q  <= SCHED_TIME_NEVER;
       next_hold_valid_q <= 1'b0;
     end else begin
-      hold_time_q       <= less_guard(window_start_q, guard_band);
-      next_hold_time_q  <= less_guard(next_window_q, guard_band);
+      hold_time_q <= less_guard(window_start_q, guard_band);
+      next_hold_time_q <= less_guard(next_window_q, guard_band);
       next_hold_valid_q <= next_window_valid_q && !stop &&
           !(in_window && next_window_q == window_begin);
     end
   end
 
-  for (genvar head = 0; head < 2; head++) begin : gen_head
-    assign head_start[head] = slot_start[head];
-    assign head_gates[head] = slot_gates[head];
-    assign head_op[head]    = slot_op[head];
-    assign head_index[head] = slot_index[head];
+  // The head is the first slot not yet applied. Its start is compared with the time in
+  // every slot that it can be in, and the result selected after.
+  localparam int unsigned COMPARED = 4;
+  logic [COMPARED-1:0] reached;
+
+
+  for (genvar slot = 0; slot < COMPARED; slot++) begin : gen_reached
+    assign reached[slot] = at_or_after(now_ns, slot_start[slot]);
   end
 
-  assign head_valid      = slot_valid[1:0];
-  assign head_first      = slot_first[1:0];
-  assign head_bank       = slot_bank[1:0];
+  assign head_reached[0] = reached[applied_q];
+  assign head_reached[1] = reached[applied_q+1];
+
+  for (genvar head = 0; head < 2; head++) begin : gen_head
+    always_comb begin
+      case (applied_q)
+        2'd1: begin
+          head_start[head] = slot_start[head+1];
+          head_gates[head] = slot_gates[head+1];
+          head_op[head]    = slot_op[head+1];
+          head_index[head] = slot_index[head+1];
+          head_first[head] = slot_first[head+1];
+          head_bank[head]  = slot_bank[head+1];
+          head_valid[head] = slot_valid[head+1];
+        end
+        2'd2: begin
+          head_start[head] = slot_start[head+2];
+          head_gates[head] = slot_gates[head+2];
+          head_op[head]    = slot_op[head+2];
+          head_index[head] = slot_index[head+2];
+          head_first[head] = slot_first[head+2];
+          head_bank[head]  = slot_bank[head+2];
+          head_valid[head] = slot_valid[head+2];
+        end
+        default: begin
+          head_start[head] = slot_start[head];
+          head_gates[head] = slot_gates[head];
+          head_op[head]    = slot_op[head];
+          head_index[head] = slot_index[head];
+          head_first[head] = slot_first[head];
+          head_bank[head]  = slot_bank[head];
+          head_valid[head] = slot_valid[head];
+        end
+      endcase
+    end
+  end
+
   assign list_on         = list_on_q;
   assign close_time      = close_time_q;
   assign window_start    = window_start_q;

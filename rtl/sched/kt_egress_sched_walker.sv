@@ -5,20 +5,21 @@ module kt_egress_sched_walker
     parameter  int unsigned GCL_DEPTH = 256,
     localparam int unsigned INDEX_W   = $clog2(GCL_DEPTH)
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input sched_time_t            now_ns,
-    input logic                   stop,
-    input logic [NUM_CLASSES-1:0] gate_default,
+    input logic                          clk,
+    input logic                          rst_n,
+    input sched_time_t                   now_ns,
+    input logic                          stop,
+    input logic        [NUM_CLASSES-1:0] gate_default,
 
     // HEAD OF THE BUFFER
     input  logic        [            1:0] head_valid,
-    input  sched_time_t                   head_start[2],
-    input  logic        [NUM_CLASSES-1:0] head_gates[2],
-    input  logic        [            1:0] head_op   [2],
+    input  logic        [            1:0] head_reached,
+    input  sched_time_t                   head_start  [2],
+    input  logic        [NUM_CLASSES-1:0] head_gates  [2],
+    input  logic        [            1:0] head_op     [2],
     input  logic        [            1:0] head_first,
     input  logic        [            1:0] head_bank,
-    input  logic        [    INDEX_W-1:0] head_index[2],
+    input  logic        [    INDEX_W-1:0] head_index  [2],
     output logic        [            1:0] pop,
 
     // NEXT WINDOW
@@ -27,14 +28,14 @@ module kt_egress_sched_walker
     input sched_time_t next_hold_time,
 
     // STATE IN EFFECT
-    output logic                   running,
-    output logic [NUM_CLASSES-1:0] gates,
-    output logic                   hold,
-    output logic                   in_window,
-    output sched_time_t            window_begin,
-    output logic                   oper_bank,
-    output logic [    INDEX_W-1:0] entry,
-    output logic                   switch_event
+    output logic                          running,
+    output logic        [NUM_CLASSES-1:0] gates,
+    output logic                          hold,
+    output logic                          in_window,
+    output sched_time_t                   window_begin,
+    output logic                          oper_bank,
+    output logic        [    INDEX_W-1:0] entry,
+    output logic                          switch_event
 );
 
   // DUE ENTRIES
@@ -42,37 +43,35 @@ module kt_egress_sched_walker
   // entries are due, both are applied in order and only the second is seen.
   logic [1:0] due;
 
-  assign due[0] = head_valid[0] && (now_ns >= head_start[0]);
-  assign due[1] = due[0] && head_valid[1] && (now_ns >= head_start[1]);
+  assign due[0] = head_valid[0] && head_reached[0];
+  assign due[1] = due[0] && head_valid[1] && head_reached[1];
   assign pop    = due[1] ? 2'd2 : due[0] ? 2'd1 : 2'd0;
 
   // APPLY
-  logic                   running_q;
-  logic [NUM_CLASSES-1:0] gates_q;
-  logic                   hold_q;
-  logic                   window_q;
-  sched_time_t            window_begin_q;
-  logic                   oper_bank_q;
-  logic [    INDEX_W-1:0] entry_q;
-  logic                   switch_q;
+  logic                          running_q;
+  logic        [NUM_CLASSES-1:0] gates_q;
+  logic                          hold_q;
+  logic                          window_q;
+  sched_time_t                   window_begin_q;
+  logic                          oper_bank_q;
+  logic        [    INDEX_W-1:0] entry_q;
+  logic                          switch_q;
 
-  logic                   running_next;
-  logic [NUM_CLASSES-1:0] gates_next;
-  logic                   window_next;
-  sched_time_t            window_begin_next;
-  logic                   bank_next;
-  logic [    INDEX_W-1:0] entry_next;
-  logic                   switch_next;
-  logic                   hold_next;
+  logic                          running_next;
+  logic        [NUM_CLASSES-1:0] gates_next;
+  logic                          window_next;
+  logic                          bank_next;
+  logic        [    INDEX_W-1:0] entry_next;
+  logic                          switch_next;
+  logic                          hold_next;
 
   always_comb begin
-    running_next      = running_q;
-    gates_next        = gates_q;
-    window_next       = window_q;
-    window_begin_next = window_begin_q;
-    bank_next         = oper_bank_q;
-    entry_next        = entry_q;
-    switch_next       = 1'b0;
+    running_next = running_q;
+    gates_next   = gates_q;
+    window_next  = window_q;
+    bank_next    = oper_bank_q;
+    entry_next   = entry_q;
+    switch_next  = 1'b0;
     for (int head = 0; head < 2; head++) begin
       if (due[head]) begin
         gates_next = head_gates[head];
@@ -84,9 +83,6 @@ module kt_egress_sched_walker
           window_next  = 1'b0;
         end
         if (head_op[head] == 2'(GCL_SET_AND_HOLD)) begin
-          if (!window_next) begin
-            window_begin_next = head_start[head];
-          end
           window_next = 1'b1;
         end else if (head_op[head] == 2'(GCL_SET_AND_RELEASE)) begin
           window_next = 1'b0;
@@ -131,11 +127,23 @@ module kt_egress_sched_walker
     end
   end
 
+  // WINDOW START
+  // Which head entry opens a window is known from the registers, so the compare only
+  // enables the load.
+  logic [1:0] opens;
+  logic       window_after_first;
+
+  assign opens[0] = head_op[0] == 2'(GCL_SET_AND_HOLD) && (head_first[0] || !window_q);
+  assign window_after_first = head_op[0] == 2'(GCL_SET_AND_HOLD) ||
+      (head_op[0] != 2'(GCL_SET_AND_RELEASE) && !head_first[0] && window_q);
+  assign opens[1] = head_op[1] == 2'(GCL_SET_AND_HOLD) && (head_first[1] || !window_after_first);
+
   always_ff @(posedge clk) begin
-    if (due[0]) begin
-      window_begin_q <= window_begin_next;
+    if ((due[1] && opens[1]) || (due[0] && opens[0])) begin
+      window_begin_q <= due[1] && opens[1] ? head_start[1] : head_start[0];
     end
   end
+
 
   // The default states follow GATE_DEFAULT while no list runs.
   always_ff @(posedge clk) begin
