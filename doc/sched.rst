@@ -119,8 +119,8 @@ Lookahead and walker
 
 A lookahead reader per port is the only reader of its list RAM. It computes the start time
 of each entry as above and keeps the next ``LOOKAHEAD_ENTRIES`` (8) entries, with their
-start times, in registers, reading one entry every two core cycles. Entries with an
-interval of zero are not buffered. It reads no entry that starts ``ARM_LEAD_NS`` (4,096 ns)
+start times, in registers, reading one entry every two core cycles (three where a start
+crosses a multiple of 2^32 ns). Entries with an interval of zero are not buffered. It reads no entry that starts ``ARM_LEAD_NS`` (4,096 ns)
 or more after the time, so no buffered entry can start at or after the base time of a list
 that arming still accepts. When a list is armed it reads across the base time into the new
 list, so the first entries of the new list are in the buffer before ``B``.
