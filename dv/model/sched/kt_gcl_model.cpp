@@ -278,7 +278,7 @@ std::vector<std::string> PinsChecker::check(const PinFrame& frame) {
   uint64_t window = model_.window_start(start);
   uint64_t hold = model_.hold_time(start);
   bool fits_close = close == SCHED_NEVER || end <= ns_units(close);
-  if (close != SCHED_NEVER) {
+  if (close != SCHED_NEVER && !cut) {
     stats_.closest_close_ns =
         std::min(stats_.closest_close_ns, difference_ns(ns_units(close), end));
   }

@@ -142,7 +142,7 @@ struct PinStats {
   uint64_t no_fit = 0;
   uint64_t in_window = 0;           // preemptable mPackets overlapping a window
   double closest_window_ns = 1e30;  // preemptable octet end to the next window start
-  double closest_close_ns = 1e30;   // frame end with IPG to the close of its class
+  double closest_close_ns = 1e30;   // end with IPG of an uncut frame to the close of its class
 };
 
 // Checks frames on the pins against a port's gate model: no preemptable octet inside an

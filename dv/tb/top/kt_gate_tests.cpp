@@ -398,13 +398,17 @@ void print_pins(const std::string& test, const PinsSummary& summary) {
     std::printf("%s: first %s failure: %s\n", test.c_str(), example.first.c_str(),
                 example.second.c_str());
   }
-  if (stats.closest_window_ns < 1e29 || stats.closest_close_ns < 1e29) {
-    std::printf(
-        "%s: closest preemptable octet end %.1f ns before a window, closest frame end %.1f ns "
-        "before its gate closes\n",
-        test.c_str(), stats.closest_window_ns < 1e29 ? stats.closest_window_ns : -1.0,
-        stats.closest_close_ns < 1e29 ? stats.closest_close_ns : -1.0);
-  }
+  auto margin = [](double ns) {
+    char text[32];
+    if (ns > 1e29) return std::string("none");
+    std::snprintf(text, sizeof text, "%.1f ns", ns);
+    return std::string(text);
+  };
+  std::printf(
+      "%s: closest preemptable octet end before a window %s, closest uncut frame end "
+      "before its gate closes %s\n",
+      test.c_str(), margin(stats.closest_window_ns).c_str(),
+      margin(stats.closest_close_ns).c_str());
 }
 
 // No frame lost and nothing dropped at admission
@@ -555,8 +559,13 @@ bool test_gate_switchover(Harness& h) {
     if (other != port) run.models[other].build(horizon);
   }
 
-  // Class 0 backlog at port 1 from two ports through the old window and the switchover
-  run_to(h, switchover - 14000);
+  // Class 0 backlog at port 1 from two ports through the old window and the switchover. It
+  // starts so that HOLD falls in the middle of the eighth frame, because a frame that is
+  // near its end when HOLD rises finishes uncut.
+  const uint64_t frame_ns = 1219;        // 1,500 stored octets with preamble, FCS and IPG
+  const uint64_t first_start_ns = 1350;  // from the partner's queue to the switch's pins
+  uint64_t hold = old_list.base + 40000 + 30000 - guard_band_min(0);
+  run_to(h, hold - frame_ns / 2 - first_start_ns - 7 * frame_ns);
   for (unsigned index = 0; index < 12; ++index) {
     send_class(h, run, 0, port, 1500, 0);
     send_class(h, run, 2, port, 1500, 0);
@@ -616,7 +625,19 @@ bool test_gate_switchover(Harness& h) {
       }
     }
   }
-  if (!waited) h.error("no frame of port 1 was cut and waiting to resume at the switchover");
+  if (!waited) {
+    h.error("no frame of port 1 was cut and waiting to resume at the switchover");
+    for (const PinFrameLog& log : h.pin_log()) {
+      if (log.port != port) continue;
+      for (const PinMpacketTimes& times : log.mpackets) {
+        double first = ns_of_units(clock.at(times.first_fs)) - static_cast<double>(switchover);
+        double last = ns_of_units(clock.at(times.last_fs)) - static_cast<double>(switchover);
+        if (last < -12000 || first > 3000) continue;
+        std::printf("%s: port 1 frame %s %s from %.1f to %.1f ns of the switchover\n", test.c_str(),
+                    hex(log.id).c_str(), to_string(times.smd), first, last);
+      }
+    }
+  }
 
   LandingStats landing;
   check_landing(h, port, run.models[port], false, from_edge, to_edge, landing);
