@@ -436,7 +436,8 @@ module kt_egress_sched_lookahead
   end
 
   assign head_reached[0] = reached[applied_q];
-  assign head_reached[1] = reached[applied_q+1];
+  assign head_reached[1] = applied_q == 2'd2 ? reached[3] :
+      applied_q == 2'd1 ? reached[2] : reached[1];
 
   for (genvar head = 0; head < 2; head++) begin : gen_head
     always_comb begin

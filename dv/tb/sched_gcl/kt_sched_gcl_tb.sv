@@ -194,6 +194,7 @@ module kt_sched_gcl_tb #(
   longint unsigned model_guard = 384;
   int model_switches = 0;
   int dut_switches = 0;
+  int error_events = 0;
   int quiet = 0;
   longint unsigned stop_edge = 0;  // edge at which a requested stop takes effect, 0 none
   longint unsigned blackout_until = 0;  // no state checks up to this edge
@@ -479,6 +480,7 @@ module kt_sched_gcl_tb #(
     end
     window_start_q = window_start;
     if (switch_event) dut_switches++;
+    if (error_event) error_events++;
     if (quiet < 1_000_000) quiet++;
   end
 

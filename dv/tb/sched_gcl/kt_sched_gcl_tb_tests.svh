@@ -244,6 +244,10 @@ task automatic test_errors();
   clear_flags();
   wait_until(base + 10 * 4000);
 
+  // One event for each refusal: the past, three bad settings and two while armed
+  checks++;
+  if (error_events != 6) fail($sformatf("%0d error events, expected 6", error_events));
+
   // An unmapped word
   begin
     logic [31:0] value;
