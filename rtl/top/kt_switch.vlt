@@ -12,6 +12,3 @@ lint_off -rule UNUSEDPARAM -file "*rtl/rx_mm/kt_rx_mm.sv" -match "*PORT*"
 // A transmit port reads only the two-step bits of the meta word, and only the CPU sink
 // reads all of it.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kt_cell_if.sv" -match "*meta*"
-// The gate checks are being wired: the transmit reports are driven, and not yet read.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kt_mm_if.sv" -match "*wait_octets*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kt_mm_if.sv" -match "*sent_*"

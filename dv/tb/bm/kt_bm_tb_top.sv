@@ -174,15 +174,26 @@ module kt_bm_tb_top #(
       .init_done (init_done)
   );
 
+  // No gate list is armed here, so the schedule time only has to run.
+  kt_time_if time_bus ();
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] gate_states;
+
+  assign time_bus.now = '0;
+  assign time_bus.step = 1'b0;
+  assign time_bus.mark_toggle = 1'b0;
+  assign time_bus.mark = '0;
+
   kt_egress_sched #(
       .NUM_PORTS(NUM_PORTS)
   ) u_sched (
-      .core_clk  (core_clk),
-      .core_rst_n(core_rst_n),
-      .sched     (sched_if),
-      .mm        (mm_if),
-      .regs      (reg_if[SCHED]),
-      .port_up   (port_up)
+      .core_clk   (core_clk),
+      .core_rst_n (core_rst_n),
+      .sched      (sched_if),
+      .mm         (mm_if),
+      .regs       (reg_if[SCHED]),
+      .time_bus   (time_bus),
+      .port_up    (port_up),
+      .gate_states(gate_states)
   );
 
   // ERRORS
