@@ -106,10 +106,11 @@ Frame start and refusal
 -----------------------
 
 A new frame is checked in the cycle its header would be issued, which is after the
-mPacket ahead of it, its check, /T/ and gap, and after the pick described below. If the
-``start_ok`` bit of its stream (bit 0 eMAC, bit 1 pMAC) is set, the header goes and
-``start`` pulses on the stream in that cycle. If it is clear, no header goes and ``refuse``
-pulses instead. A continuation of a cut frame is not a new start and is never refused.
+mPacket ahead of it, its check, /T/ and gap, and after the pick described below. The
+``start_ok`` bits (bit 0 eMAC, bit 1 pMAC) are registered on the way in, so the check uses
+the permit of the cycle before. This keeps every path from ``start_ok`` inside the unit.
+If the bit of the frame's stream is set, the header goes and ``start`` pulses on the stream
+in that cycle. If it is clear, no header goes and ``refuse`` pulses instead. A continuation of a cut frame is not a new start and is never refused.
 
 From the edge of a refusal the stream's buffer drops every cell it holds and every later
 cell beat, with one ``credit`` for each, until an abort beat closes the refusal. That
@@ -353,8 +354,9 @@ leave ``sent_busy`` low.
 Lead to the pins
 ----------------
 
-``TX_LEAD_NS`` (112 ns) bounds the time from the start of the cycle in which a frame's
-header is issued to its /S/ on ``xgmii_txd``. The worst case is a full transmit FIFO.
+``TX_LEAD_NS`` (112 ns) bounds the time from the start of the cycle in which the permit
+of a frame is sampled to its /S/ on ``xgmii_txd``. The header is issued at the earliest in
+the next cycle. The worst case is a full transmit FIFO.
 A header is issued only in a cycle in which the pipeline moves, so at the next edge at most
 these octets are ahead of the /S/:
 
@@ -364,10 +366,12 @@ these octets are ahead of the /S/:
 
 The front end sends one word per transmit clock, so the /S/ leaves on the twelfth transmit
 edge after the issue, within 12 x 6.4 ns plus the cycle of the issue (2.8 ns) and four
-octets (3.2 ns), which is 82.8 ns. With the FIFO empty the path is the pipeline, the write
-pointer synchronizer and the start hold, under 45 ns. ``make test-tx_mm`` measures every
-frame start against the pins in the tests that check the reports, and the worst lead
-seen is 73.9 ns (``preempt_random_afs2``).
+octets (3.2 ns), which is 82.8 ns from the start of the issue cycle and 85.6 ns from the
+permit. With the FIFO empty the path is the pipeline, the write pointer synchronizer and
+the start hold, under 48 ns from the permit. ``make test-tx_mm`` measures every
+frame start against the pins in the tests that check the reports, from the start of the
+cycle of its permit, and the worst lead seen over 3,851 frames is 76.7 ns
+(``preempt_random_afs2``).
 
 Events
 ------
@@ -512,11 +516,11 @@ from /S/ to /T/ plus 8 to 14 octets of gap.
    * - ``refusal_held_abort_next``
      - 80 frames of 64 to 256 octets on both streams, permits flipped at random, abort
        beat in the cycle after each refusal
-     - 164 eMAC and 454 pMAC refusals, every frame sent once, wait slack at least 30.2 ns
+     - 177 eMAC and 607 pMAC refusals, every frame sent once, wait slack at least 28.6 ns
    * - ``refusal_cells_arriving``
      - 80 frames of 300 to 1,518 octets, preemption on, up to three cells sent after each
        refusal
-     - 84 and 415 refusals, every frame sent once
+     - 84 and 377 refusals, every frame sent once
    * - ``refusal_hold``
      - pMAC frame refused, HOLD raised before its abort beat, an express frame under HOLD
      - no pMAC start under HOLD, the refused frame sent after HOLD falls
@@ -526,9 +530,9 @@ from /S/ to /T/ plus 8 to 14 octets of gap.
    * - ``reports_afs0``, ``reports_afs3``
      - back-to-back pMAC frames of four classes and express frames of four classes,
        some back to back, preemption on
-     - lead at most 72.6 ns, wait slack at least 28.7 ns, sent octets per mPacket met
+     - lead at most 75.4 ns, wait slack at least 28.7 ns, sent octets per mPacket met
 
-The wait check has about 29 ns of slack in every run, because the measured lead stays
+The wait check has at least 28.6 ns of slack in every run, because the measured lead stays
 well below ``TX_LEAD_NS``, so it would not catch a figure that is short by fewer than
 about 35 octets.
 

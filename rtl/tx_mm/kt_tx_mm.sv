@@ -105,6 +105,20 @@ module kt_tx_mm
       .aborted_frames(pmac_aborted_frames)
   );
 
+  // START PERMITS
+  // The permits are registered on the way in, so that no path runs through the unit from
+  // start_ok to start and refuse. The lead to the pins counts from the cycle they are
+  // sampled in.
+  logic [1:0] start_ok_q;
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      start_ok_q <= '0;
+    end else begin
+      start_ok_q <= mm.start_ok;
+    end
+  end
+
   // CONTROLLER
   logic       tx_ready;
   logic       advance;
@@ -123,7 +137,7 @@ module kt_tx_mm
       .response_req     (mm.response_req),
       .send_remote_fault(mm.send_remote_fault),
       .hold             (mm.hold),
-      .start_ok         (mm.start_ok),
+      .start_ok         (start_ok_q),
       .tx_ready         (tx_ready),
       .advance          (advance),
       .emac_held        (emac_held),

@@ -216,7 +216,7 @@ bind kt_tx_mm kt_tx_mm_chk tx_mm_chk (
     .picks_new_pmac   (u_ctl.state_q == ST_IDLE && u_ctl.pick == JOB_PMAC),
     .hold_seen        (u_ctl.hold_q),
     .underrun         (mm.tx_ev.underrun),
-    .start_ok         (mm.start_ok),
+    .start_ok         (start_ok_q),
     .job_drop         (u_ctl.job_drop_q),
     .emac_start       (emac_start),
     .emac_refuse      (emac_refuse),

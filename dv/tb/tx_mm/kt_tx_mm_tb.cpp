@@ -30,8 +30,8 @@ constexpr double CORE_INC_NS = 2.0 + 0xC71C71C7 / 4294967296.0;
 constexpr uint64_t MARK_PERIOD = 69;
 constexpr double STAMP_TOLERANCE_NS = 0.8 + 1.0 / 256.0;
 constexpr double OCTET_NS = 0.8;
-// Worst time from the cycle of a frame's start to its first octet on the pins, as the
-// scheduler assumes it (TX_LEAD_NS of the shared package).
+// Worst time from the cycle in which a frame's permit is sampled to its first octet on the
+// pins, as the scheduler assumes it (TX_LEAD_NS of the shared package).
 constexpr uint64_t TX_LEAD_PS = 112000;
 
 bool wants_stamp(const std::vector<uint8_t>& octets) { return octets.size() > 2 && (octets[2] & 1); }
@@ -367,6 +367,7 @@ class Bench {
     spans_.clear();
     busy_before_ = false;
     check_reports_ = false;
+    permits_before_ = 0;
     stamps_locked_ = 0;
     stamps_uncertain_ = 0;
     stamp_worst_ = 0.0;
@@ -614,7 +615,7 @@ class Bench {
       uint64_t lead = pins - started_[index].edge_ps;
       worst_lead = std::max(worst_lead, lead);
     }
-    std::printf("  worst lead from a start to its /S/ on the pins %.1f ns over %zu frames\n", worst_lead / 1000.0,
+    std::printf("  worst lead from a permit to its /S/ on the pins %.1f ns over %zu frames\n", worst_lead / 1000.0,
                 started_.size());
     expect(worst_lead <= TX_LEAD_PS, "lead " + std::to_string(worst_lead) + " ps above TX_LEAD_NS");
 
@@ -864,19 +865,24 @@ class Bench {
   void sample_reports(long emac_started, long pmac_started) {
     uint64_t cycle = core_cycles_;
     bool ready = top_->tx_ready;
+    // The unit registers the permits, so a start or refusal acts on those of the cycle before.
+    unsigned permits = permits_before_;
+    permits_before_ = top_->start_ok;
     for (int stream = 0; stream < 2; ++stream) {
       bool start = stream ? top_->pmac_start : top_->emac_start;
       bool refuse = stream ? top_->pmac_refuse : top_->emac_refuse;
-      bool permit = (top_->start_ok >> stream) & 1;
+      bool permit = (permits >> stream) & 1;
       const char* name = stream ? "pMAC" : "eMAC";
       if (start && ready && !permit) fail(std::string(name) + " frame started without its permit");
       if (refuse && permit) fail(std::string(name) + " frame refused with its permit");
     }
-    if (emac_started >= 0) started_.push_back({static_cast<size_t>(emac_started), core_edge_ps_});
-    if (pmac_started >= 0) started_.push_back({static_cast<size_t>(pmac_started), core_edge_ps_});
+    // The lead counts from the cycle in which the unit sampled the permit, the one before.
+    uint64_t permit_ps = core_edge_ps_ - CORE_PERIOD_PS;
+    if (emac_started >= 0) started_.push_back({static_cast<size_t>(emac_started), permit_ps});
+    if (pmac_started >= 0) started_.push_back({static_cast<size_t>(pmac_started), permit_ps});
     if (top_->emac_start || top_->pmac_start) header_cycles_.push_back(cycle);
     if (top_->emac_start) emac_start_cycles_.push_back(cycle);
-    if (!(top_->start_ok & 1)) emac_permit_off_.push_back(cycle);
+    if (!(permits & 1)) emac_permit_off_.push_back(cycle);
     if (top_->ev_fragment || top_->ev_verify_sent || top_->ev_response_sent) header_cycles_.push_back(cycle - 1);
     if (check_reports_) {
       samples_.push_back({cycle, core_edge_ps_, {static_cast<unsigned>(top_->wait_emac), static_cast<unsigned>(top_->wait_pmac)},
@@ -974,7 +980,7 @@ class Bench {
   };
   struct StartRecord {
     size_t index;     // offered frame
-    uint64_t edge_ps;  // core edge that began the start cycle
+    uint64_t edge_ps;  // core edge that began the cycle before the start
   };
   struct WaitSample {
     uint64_t cycle;
@@ -996,6 +1002,7 @@ class Bench {
   std::vector<SentSpan> spans_;
   bool busy_before_ = false;
   bool check_reports_ = false;
+  unsigned permits_before_ = 0;
   uint64_t start_base_[2] = {0, 0};
 
   double core_time_ = 0.0;
