@@ -30,26 +30,10 @@ module kt_egress_sched_clock
     return SCHED_TIME_W'(sec) << amount;
   endfunction
 
-  // Terms of the digit pairs: part p is plus[p] - minus[p].
-  function automatic sched_time_t part_plus(logic [SEC_W-1:0] sec, logic [NS_W-1:0] ns, int p);
-    case (p)
-      0: return shifted(sec, 30);
-      1: return shifted(sec, 21);
-      2: return shifted(sec, 9);
-      3: return shifted(sec, 11);
-      default: return SCHED_TIME_W'(ns);
-    endcase
-  endfunction
-
-  function automatic sched_time_t part_minus(logic [SEC_W-1:0] sec, int p);
-    case (p)
-      0: return shifted(sec, 26);
-      1: return shifted(sec, 23);
-      2: return shifted(sec, 16);
-      3: return shifted(sec, 14);
-      default: return shifted(sec, 18);
-    endcase
-  endfunction
+  // Terms of the digit pairs: part p is plus[p] - minus[p], and the last part's plus is
+  // the nanoseconds.
+  localparam int unsigned PLUS_SHIFT[PARTS-1] = '{30, 21, 9, 11};
+  localparam int unsigned MINUS_SHIFT[PARTS] = '{26, 23, 16, 14, 18};
 
   // BUS REGISTER
   logic [ SEC_W-1:0] bus_sec_q;
@@ -167,8 +151,8 @@ module kt_egress_sched_clock
 
   always_comb begin
     for (int p = 0; p < PARTS; p++) begin
-      plus_1[p] = part_plus(bus_sec_q, bus_ns_q, p);
-      minus_1[p] = part_minus(bus_sec_q, p);
+      plus_1[p] = p < PARTS - 1 ? shifted(bus_sec_q, PLUS_SHIFT[p]) : SCHED_TIME_W'(bus_ns_q);
+      minus_1[p] = shifted(bus_sec_q, MINUS_SHIFT[p]);
       low_1[p] = {1'b0, plus_1[p][HALF_W-1:0]} + {1'b0, ~minus_1[p][HALF_W-1:0]} + (HALF_W + 1)'(1);
     end
   end
@@ -212,8 +196,8 @@ module kt_egress_sched_clock
 
   always_comb begin
     for (int p = 0; p < PARTS; p++) begin
-      plus_2[p]  = part_plus(sec_1_q, ns_1_q, p);
-      minus_2[p] = part_minus(sec_1_q, p);
+      plus_2[p]  = p < PARTS - 1 ? shifted(sec_1_q, PLUS_SHIFT[p]) : SCHED_TIME_W'(ns_1_q);
+      minus_2[p] = shifted(sec_1_q, MINUS_SHIFT[p]);
     end
   end
 

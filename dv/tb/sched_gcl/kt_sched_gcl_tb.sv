@@ -486,14 +486,15 @@ module kt_sched_gcl_tb #(
 
   // REGISTER ACCESS
   task automatic access(input bit write, input logic [3:0] target, input logic [31:0] value,
-                        output logic [31:0] result, output logic error);
+                        output logic [31:0] result, output logic error,
+                        input logic [3:0] strobe = 4'hF);
     int waited = 0;
     @(negedge clk);
     req   = 1'b1;
     we    = write;
     word  = target;
     wdata = value;
-    wstrb = 4'hF;
+    wstrb = strobe;
     @(negedge clk);
     req = 1'b0;
     while (!ack) begin
@@ -512,6 +513,13 @@ module kt_sched_gcl_tb #(
     logic [31:0] result;
     logic        error;
     access(1'b1, target, value, result, error);
+    if (error) fail($sformatf("write of word %0d answered with an error", target));
+  endtask
+
+  task automatic strobe_write(logic [3:0] target, logic [31:0] value, logic [3:0] strobe);
+    logic [31:0] result;
+    logic        error;
+    access(1'b1, target, value, result, error, strobe);
     if (error) fail($sformatf("write of word %0d answered with an error", target));
   endtask
 

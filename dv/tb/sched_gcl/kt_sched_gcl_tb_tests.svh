@@ -96,7 +96,7 @@ task automatic test_short();
   set_entry(list, 7, 8'h22, SET, 2);
   set_entry(list, 8, 8'h44, SET, 1000);
   set_entry(list, 9, 8'h88, SET, 1);
-  set_entry(list, 10, 8'h99, SET, 3);
+  set_entry(list, 10, 8'h99, SET_HOLD, 3);
   set_entry(list, 11, 8'hFF, SET, 1000);
   start_list(list, 5000, base);
   wait_until(base + 40 * 6031);
@@ -243,6 +243,16 @@ task automatic test_errors();
   expect_status(status, ERR_BUSY, 1'b1, "ERR_BUSY not set on an entry write");
   clear_flags();
   wait_until(base + 10 * 4000);
+
+  // A write of one octet keeps the others
+  write_word(ADMIN_CYCLE_TIME, 32'h1234_5678);
+  strobe_write(ADMIN_CYCLE_TIME, 32'hAAAA_AA9A, 4'b0010);
+  begin
+    logic [31:0] value;
+    read_word(ADMIN_CYCLE_TIME, value);
+    checks++;
+    if (value != 32'h1234_AA78) fail($sformatf("cycle time %08x after a write of octet 1", value));
+  end
 
   // One event for each refusal: the past, three bad settings and two while armed
   checks++;
