@@ -20,7 +20,7 @@ COV_FLAGS := $(COV_VERILATE_FLAGS) $(COV_DIR)/kt_cov.vlt --coverage-line --cover
 # C++ harnesses own their context, so a bound final block writes their counts
 COV_HOOK := $(COV_DIR)/kt_cov_dump.sv $(CURDIR)/$(COV_DIR)/kt_cov_dump.cpp
 COV_TARGET ?= 90
-COV_SUITES := top rx_mm tx_mm fdb classifier bm time time_local sched
+COV_SUITES := top rx_mm tx_mm fdb classifier bm time time_local sched sched_gcl
 
 # COVER MODULES
 COV_COVER_RX_MM := $(COV_DIR)/kt_cover_rx_mm.sv
@@ -231,6 +231,28 @@ endef
 $(foreach test,$(SCHED_TB_TESTS),$(eval $(call cov_sched_run,$(test))))
 
 coverage-sched: $(addprefix $(COV_SCHED_DIR)/run/,$(addsuffix .status,$(SCHED_TB_TESTS)))
+
+# Gate control list bench of one port, at the default depth
+COV_SCHED_GCL_DIR := $(COV_BUILD)/sched_gcl
+$(COV_SCHED_GCL_DIR)/Vkt_sched_gcl_tb: $(SCHED_GCL_TB_RTL) $(SCHED_GCL_TB_CHK) $(SCHED_GCL_TB_SOURCES) \
+		dv/tb/sched_gcl/kt_sched_gcl_tb_tests.svh $(COV_DIR)/kt_cov.vlt
+	@mkdir -p $(COV_SCHED_GCL_DIR)
+	$(VERILATOR) $(COV_FLAGS) --binary --top-module kt_sched_gcl_tb -Mdir $(COV_SCHED_GCL_DIR) \
+		+incdir+dv/tb/sched_gcl $(SCHED_GCL_TB_RTL) $(SCHED_GCL_TB_CHK) $(SCHED_GCL_TB_SOURCES) \
+		> $(COV_SCHED_GCL_DIR)/build.log 2>&1 && echo "cov_sched_gcl_build: $$SECONDS s" || \
+		{ grep -m 30 -E 'Error|error' $(COV_SCHED_GCL_DIR)/build.log; echo "FAIL: cov_sched_gcl_build"; exit 1; }
+
+define cov_sched_gcl_run
+$(COV_SCHED_GCL_DIR)/run/$(1).status: $(COV_SCHED_GCL_DIR)/Vkt_sched_gcl_tb
+	@mkdir -p $(COV_SCHED_GCL_DIR)/run
+	@rm -f $(COV_SCHED_GCL_DIR)/run/$(1).dat $(COV_DAT)/sched_gcl__$(1).dat
+	$(call cov_keep,sched_gcl,$(1),$(COV_SCHED_GCL_DIR)/Vkt_sched_gcl_tb +test=$(1) +seed=1 \
+		+verilator+rand+reset+2 +verilator+coverage+file+$(COV_SCHED_GCL_DIR)/run/$(1).dat \
+		> $(COV_SCHED_GCL_DIR)/run/$(1).log 2>&1 && grep -q '^TEST PASSED' $(COV_SCHED_GCL_DIR)/run/$(1).log,$(SCHED_GCL_TB_KNOWN_FAIL))
+endef
+$(foreach test,$(SCHED_GCL_TB_TESTS),$(eval $(call cov_sched_gcl_run,$(test))))
+
+coverage-sched_gcl: $(addprefix $(COV_SCHED_GCL_DIR)/run/,$(addsuffix .status,$(SCHED_GCL_TB_TESTS)))
 
 # Buffer manager bench at 4,096 cells, so the buffer manager is measured at two sizes.
 # The bench runs its tests from one initial block, which becomes a single generated
