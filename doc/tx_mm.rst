@@ -490,8 +490,8 @@ Status
 ``kt_tx_mm`` is lint-clean under Verilator ``-Wall`` and slang. The unit lint reads
 ``rtl/tx_mm/kt_tx_mm_lint.vlt``, which waives only the warnings that come from linting a
 unit whose ports are interfaces. slang needs ``--allow-toplevel-iface-ports`` for the same
-reason. The unit testbench described in "MAC Merge model and testbenches" has not yet run
-against this RTL. A development bench (random frames on both streams, HOLD, verify
+reason. ``make test-tx_mm`` runs the unit testbench, 57 tests, all passing. A development
+bench (random frames on both streams, HOLD, verify
 requests, aborts, transmit resets and remote fault, with a decoder that reassembles and
 checks every mPacket) passed 204 runs with the checker on and every flop starting at a
 random value, 12 seeds of each of 17 settings. These include directed runs in which every cut must fall exactly at the
