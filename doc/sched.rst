@@ -227,8 +227,10 @@ The frame fits when:
 The gate of the class must also be open at that cycle. Once a frame has started, the
 remainder of a cut frame resumes after RELEASE whatever the gates, because gates govern
 only the start of a frame. The CPU stream and the queues of a port that is down are not
-gated and always fit. The scheduler computes both checks from registered values up to
-three cycles old, and adds three core cycles (9 ns) to ``E`` to cover them.
+gated and always fit. The scheduler computes both checks from registered times up to
+three cycles old, and adds three core cycles (9 ns) to ``E`` to cover them. The head
+lengths and the transmit side's figures are registered once more on entry, so they are
+a cycle older than the times.
 
 ``start_ok`` of a stream is registered every cycle for the stream's picked queue. It is set
 when the gate of the class is open, the start check passes and the class's shaper allows
@@ -303,8 +305,9 @@ shaper changes as follows, in this order:
 ``IDLE_SLOPE`` is given per core cycle and ``SEND_SLOPE`` per octet, so software sets
 ``IDLE_SLOPE = idleSlope x 2.7778 ns`` and ``SEND_SLOPE = 8 - idleSlope x 0.8 ns``, both in
 bits. The class is eligible while its credit is not negative. When both shapers name one
-class, shaper 0 governs and shaper 1 is ignored. The update is pipelined over two cycles,
-and eligibility is taken from the registered credit.
+class, shaper 0 governs and shaper 1 is ignored. The update is pipelined over three cycles
+(the transmit reports registered, the fall of the credit, the credit), and eligibility is
+taken from the registered credit.
 
 Timed apply
 -----------
@@ -334,14 +337,20 @@ The scheduler issues at most one pick per cycle over the whole switch, in two st
        ``deq_queue``.
 
 A queue is eligible for a stream when it is non-empty, its active marking matches the
-stream, the other stream of the port has no frame of that class out, its gate is open,
-its head frame fits, and its shaper allows it. A pick reaches the buffer manager two cycles
-after the ``stream_want`` and ``queue_nonempty`` it was made from. The buffer manager
-shows the effect of a pick on ``stream_want`` and of a start on ``queue_nonempty`` and
-``queue_head_len`` one cycle later, and the fit checks take two more cycles to follow a new
-head. Stage B therefore holds back a candidate for a stream or queue picked in either of
-the last two cycles, and for a queue whose frame started in the last four cycles. It also
-holds back a candidate whose gate has closed since stage A.
+stream, the other stream of the port has no frame of that class out, its gate is open, its
+head frame fits, and its shaper allows it. A pick reaches the buffer manager two cycles
+after the ``stream_want`` and ``queue_nonempty`` it was made from. The buffer manager shows
+the effect of a pick on ``stream_want`` and of a start on ``queue_nonempty`` and
+``queue_head_len`` one cycle later, and the fit checks take three more cycles to follow a
+new head. Stage B therefore holds back a candidate for a stream or queue picked in either
+of the last two cycles, and for a queue whose frame started in the cycle before. It holds
+back a queue whose frame started two to four cycles before only when stage A could not be
+sure of the new head, that is when the longest frame (1,518 stored octets, not cut) would
+not have fitted, so a backlogged queue without a gate close in sight keeps line rate. A
+start in the present cycle needs no hold-back, because the buffer manager keeps
+``stream_want`` of the started stream low in that cycle and the frames-out list of that
+stream keeps the other stream off the class. Stage B also holds back a candidate whose gate
+has closed since stage A.
 
 Marking changes
 ---------------
@@ -407,17 +416,19 @@ Unit testbench
 --------------
 
 ``make test-sched`` runs ``kt_egress_sched`` alone at two ports and 16 list entries
-(``dv/tb/sched``). The testbench holds a model of the buffer manager side (queues with head
-lengths, ``stream_want``, starts one cycle after the transmit side's decision, refusals
-two cycles after it, dones at the end of the frame) and of each port's transmit side (one
-wire without cuts, ``wait_octets``, the sent reports, and a start or a refusal from
-``start_ok`` once a picked frame has been fetched). Lists and shapers are programmed
-through the register bus.
+(``dv/tb/sched``). The PTP time starts 150 us before the low 32 bits of the schedule time
+wrap, so the longer tests cross that boundary. The testbench holds a model of the buffer
+manager side (queues with head lengths, ``stream_want``, starts one cycle after the
+transmit side's decision, refusals two cycles after it, dones at the end of the frame) and
+of each port's transmit side (one wire without cuts, ``wait_octets``, the sent reports, and
+a start or a refusal from ``start_ok`` once a picked frame has been fetched). Lists and
+shapers are programmed through the register bus.
 
 A cycle model in the testbench checks, in every cycle:
 
 * the fit verdicts of every queue, from the close times, window start and HOLD time of the
-  port's list of two cycles before, recomputed with exact arithmetic,
+  port's list of two cycles before and the head lengths and transmit figures of three
+  cycles before, recomputed with exact arithmetic,
 * ``start_ok`` of every stream,
 * the class of every pick against the highest eligible class that stage A had, that the
   gate is open at stage B, and that the frame handed over fits,
@@ -436,7 +447,7 @@ A cycle model in the testbench checks, in every cycle:
    * - ``gates``
      - Lists with express windows on both ports, preemption active on one, random traffic,
        the reported wait zero in some periods
-     - 3,271,316 checks, 584 starts, 37 refusals each picked again, no error
+     - 3,298,666 checks, 566 starts, 36 refusals each picked again, no error
    * - ``refuse``
      - A list that closes classes 4 to 7 for 300 ns of every 2 us, the reported wait zero
      - 1,703,592 checks, 245 starts, 7 refusals each picked again, no error

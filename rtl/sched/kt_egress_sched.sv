@@ -20,7 +20,7 @@ module kt_egress_sched #(
   localparam int unsigned CPU_STREAM = 2 * NUM_PORTS;
   localparam int unsigned STREAM_W = $clog2(NUM_STREAMS);
   localparam int unsigned FRAMES_DEPTH = 8;
-  localparam int unsigned START_HISTORY = 3;  // cycles before the present one
+  localparam int unsigned START_HISTORY = 4;  // cycles after a start
 
   logic    [  NUM_PORTS-1:0][NUM_CLASSES-1:0] preemptable;
   logic    [  NUM_PORTS-1:0]                  hold;
@@ -34,7 +34,9 @@ module kt_egress_sched #(
   logic    [  NUM_PORTS-1:0]                  scheduled_hold;
   logic    [  NUM_PORTS-1:0][NUM_CLASSES-1:0] fits;
   logic    [  NUM_PORTS-1:0][NUM_CLASSES-1:0] fits_at_start;
+  logic    [  NUM_PORTS-1:0][NUM_CLASSES-1:0] fits_longest;
   logic    [  NUM_PORTS-1:0][NUM_CLASSES-1:0] shaper_ok;
+  logic    [  NUM_PORTS-1:0]                  up_q;  // port_up a cycle late
 
   // REGISTERS
   logic                                       sub_we;
@@ -165,7 +167,8 @@ module kt_egress_sched #(
         .add_frag_size (mm[port].add_frag_size),
         .wait_octets   (mm[port].wait_octets),
         .fits          (fits[port]),
-        .fits_at_start (fits_at_start[port])
+        .fits_at_start (fits_at_start[port]),
+        .fits_longest  (fits_longest[port])
     );
 
     assign mm[port].hold = hold[port] || scheduled_hold[port];
@@ -179,7 +182,7 @@ module kt_egress_sched #(
         start_ok_q <= 2'b11;
       end else begin
         for (int side = 0; side < 2; side++) begin
-          start_ok_q[side] <= !picked_q[2*port+side] || !port_up[port] ||
+          start_ok_q[side] <= !picked_q[2*port+side] || !up_q[port] ||
               (gate_states[port][picked_class_q[2*port+side]] &&
                fits_at_start[port][picked_class_q[2*port+side]] &&
                shaper_ok[port][picked_class_q[2*port+side]]);
@@ -194,14 +197,23 @@ module kt_egress_sched #(
   assign unused_running = ^running;
 
   // GATES AND FITS
-  // A port that is down drains its queues, so it is neither gated nor checked.
+  // A port that is down drains its queues, so it is neither gated nor checked. The link
+  // state arrives late in the cycle and changes seldom, so it is taken a cycle late.
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] open_now;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] pick_ok;
 
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      up_q <= '0;
+    end else if (up_q != port_up) begin
+      up_q <= port_up;
+    end
+  end
+
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
-      open_now[port] = port_up[port] ? gate_states[port] : '1;
-      pick_ok[port]  = open_now[port] & (port_up[port] ? fits[port] : '1) & shaper_ok[port];
+      open_now[port] = up_q[port] ? gate_states[port] : '1;
+      pick_ok[port]  = open_now[port] & (up_q[port] ? fits[port] : '1) & shaper_ok[port];
     end
   end
 
@@ -239,9 +251,10 @@ module kt_egress_sched #(
 
   // STAGE A: HIGHEST ELIGIBLE CLASS PER STREAM
   logic    [NUM_STREAMS-1:0] cand_valid;
-  tclass_t                   cand_class   [NUM_STREAMS];
+  tclass_t                   cand_class                                      [NUM_STREAMS];
   logic    [NUM_STREAMS-1:0] cand_valid_q;
-  tclass_t                   cand_class_q [NUM_STREAMS];
+  tclass_t                   cand_class_q                                    [NUM_STREAMS];
+  logic    [NUM_STREAMS-1:0] cand_sure_q;  // any head of the class would fit
 
   always_comb begin
     for (int stream = 0; stream < NUM_STREAMS; stream++) begin
@@ -267,6 +280,11 @@ module kt_egress_sched #(
     for (int stream = 0; stream < NUM_STREAMS; stream++) begin
       if (cand_valid[stream]) begin
         cand_class_q[stream] <= cand_class[stream];
+        if (stream == CPU_STREAM) begin
+          cand_sure_q[stream] <= 1'b1;
+        end else begin
+          cand_sure_q[stream] <= !up_q[stream/2] || fits_longest[stream/2][cand_class[stream]];
+        end
       end
     end
   end
@@ -275,8 +293,12 @@ module kt_egress_sched #(
   // Stage A works on state up to two cycles old. The buffer manager shows the effect of a
   // pick on stream_want one cycle later, so a candidate for a stream or queue picked in
   // either of the last two cycles is held back. A start changes the head one cycle later
-  // and the fit checks take two more, so a queue is held back for four cycles from a start.
-  // The gate is checked again here because it may have closed since stage A.
+  // and the fit checks take three more, so a queue is held back in the four cycles after a
+  // start, unless the longest frame would have fitted in stage A. The start's own cycle needs
+  // no hold-back and is left out to keep the late frame_start off this path: the started
+  // stream does not want a frame in that cycle, and its frames-out list keeps the other
+  // stream off the class. The gate is checked again here because it may have closed since
+  // stage A.
   logic                   deq_valid_q;
   logic [   STREAM_W-1:0] deq_stream_q;
   logic [    QUEUE_W-1:0] deq_queue_q;
@@ -307,10 +329,10 @@ module kt_egress_sched #(
       logic               closed;
       queue = queue_of(stream, cand_class_q[stream]);
       recent = (deq_valid_q && ((deq_stream_q == STREAM_W'(stream)) || (deq_queue_q == queue))) ||
-          (prev_valid_q && ((prev_stream_q == STREAM_W'(stream)) || (prev_queue_q == queue))) ||
-          started[stream/2][cand_class_q[stream]];
-      for (int age = 0; age < START_HISTORY; age++) begin
-        recent = recent || started_q[age][stream/2][cand_class_q[stream]];
+          (prev_valid_q && ((prev_stream_q == STREAM_W'(stream)) || (prev_queue_q == queue)));
+      recent = recent || started_q[0][stream/2][cand_class_q[stream]];
+      for (int age = 1; age < START_HISTORY; age++) begin
+        recent = recent || (started_q[age][stream/2][cand_class_q[stream]] && !cand_sure_q[stream]);
       end
       closed = (stream != CPU_STREAM) && !open_now[stream/2][cand_class_q[stream]];
       ready[stream] = cand_valid_q[stream] && !recent && !closed;

@@ -23,6 +23,7 @@ module kt_egress_sched_cbs
 
   localparam int unsigned CREDIT_W = CBS_CREDIT_W;
   localparam int unsigned SUM_W = CREDIT_W + BYTES_W + 2;
+  localparam int unsigned HALF_W = SUM_W / 2;
 
   typedef logic signed [CREDIT_W-1:0] credit_t;
   typedef logic signed [SUM_W-1:0] sum_t;
@@ -138,10 +139,12 @@ module kt_egress_sched_cbs
   end
 
   // STAGE 1: WHAT THE CLASS DID THIS CYCLE
-  logic [CBS_PER_PORT-1:0]            sending_q;
-  logic [CBS_PER_PORT-1:0]            open_q;
-  logic [CBS_PER_PORT-1:0]            backlog_q;
-  logic [CBS_PER_PORT-1:0][SUM_W-1:0] drop_q;
+  // The transmit reports arrive late in the cycle, so they are registered before any
+  // arithmetic.
+  logic [CBS_PER_PORT-1:0]              sending_q;
+  logic [CBS_PER_PORT-1:0]              open_q;
+  logic [CBS_PER_PORT-1:0]              backlog_q;
+  logic [CBS_PER_PORT-1:0][BYTES_W-1:0] octets_q;
 
   // Always enabled, the credits follow the port at every edge.
   always_ff @(posedge clk) begin
@@ -149,37 +152,178 @@ module kt_egress_sched_cbs
       sending_q <= '0;
       open_q    <= '0;
       backlog_q <= '0;
-      drop_q    <= '0;
+      octets_q  <= '0;
     end else begin
       for (int index = 0; index < CBS_PER_PORT; index++) begin
         sending_q[index] <= sent_busy && (sent_class == active_q[index].class_index);
         open_q[index]    <= gates[active_q[index].class_index];
         backlog_q[index] <= queue_nonempty[active_q[index].class_index];
-        drop_q[index]    <= SUM_W'(active_q[index].send_slope) * SUM_W'(sent_octets);
+        octets_q[index]  <= sent_octets;
       end
     end
   end
 
-  // STAGE 2: CREDIT
+  // STAGE 2: FALL OF THE CREDIT
+  // At most eight octets come in a cycle, so the product is two selected multiples of the
+  // slope and one add. Three times the slope is kept ready from the apply.
+  logic [CBS_PER_PORT-1:0][SUM_W-1:0] triple_q;
+  logic [CBS_PER_PORT-1:0]            sending_2_q;
+  logic [CBS_PER_PORT-1:0]            open_2_q;
+  logic [CBS_PER_PORT-1:0]            backlog_2_q;
+  logic [CBS_PER_PORT-1:0][SUM_W-1:0] drop_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      triple_q <= '0;
+    end else if (apply) begin
+      for (int index = 0; index < CBS_PER_PORT; index++) begin
+        triple_q[index] <= SUM_W'(shadow_q[index].send_slope) * SUM_W'(3);
+      end
+    end
+  end
+
+  function automatic logic [SUM_W-1:0] multiple(
+      input logic [SUM_W-1:0] slope, input logic [SUM_W-1:0] triple, input logic [1:0] count);
+    case (count)
+      2'd0: return '0;
+      2'd1: return slope;
+      2'd2: return slope << 1;
+      default: return triple;
+    endcase
+  endfunction
+
+  function automatic logic [SUM_W-1:0] split_sum(input logic [SUM_W-1:0] first,
+                                                 input logic [SUM_W-1:0] second);
+    logic [        HALF_W:0] low;
+    logic [SUM_W-HALF_W-1:0] high;
+    logic [SUM_W-HALF_W-1:0] high_plus;
+    low = {1'b0, first[HALF_W-1:0]} + {1'b0, second[HALF_W-1:0]};
+    high = first[SUM_W-1:HALF_W] + second[SUM_W-1:HALF_W];
+    high_plus = first[SUM_W-1:HALF_W] + second[SUM_W-1:HALF_W] + 1'b1;
+    return {low[HALF_W] ? high_plus : high, low[HALF_W-1:0]};
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sending_2_q <= '0;
+      open_2_q    <= '0;
+      backlog_2_q <= '0;
+      drop_q      <= '0;
+    end else begin
+      for (int index = 0; index < CBS_PER_PORT; index++) begin
+        logic [SUM_W-1:0] slope;
+        slope = SUM_W'(active_q[index].send_slope);
+        sending_2_q[index] <= sending_q[index];
+        open_2_q[index] <= open_q[index];
+        backlog_2_q[index] <= backlog_q[index];
+        drop_q[index] <= split_sum(
+            multiple(
+                slope, triple_q[index], octets_q[index][1:0]
+            ),
+            multiple(
+                slope, triple_q[index], octets_q[index][3:2]) << 2
+        );
+      end
+    end
+  end
+
+  // STAGE 3: CREDIT
+  // Each candidate value and each of its limit checks is one sum of two or three terms, all
+  // side by side, so no compare waits for an add in the loop of the credit. The terms
+  // without the credit are taken at the apply.
+  typedef struct packed {
+    sum_t idle;          // IDLE_SLOPE
+    sum_t idle_negated;  // -IDLE_SLOPE
+    sum_t hi_less_idle;  // HI_CREDIT - IDLE_SLOPE
+    sum_t lo_less_idle;  // LO_CREDIT - IDLE_SLOPE
+    logic zero_over;     // 0 > HI_CREDIT
+    logic zero_under;    // 0 < LO_CREDIT
+    logic inverted;      // HI_CREDIT < LO_CREDIT
+  } limits_t;
+
+  limits_t [CBS_PER_PORT-1:0] limits_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      limits_q <= '0;
+    end else if (apply) begin
+      for (int index = 0; index < CBS_PER_PORT; index++) begin
+        limits_q[index].idle <= sum_t'(shadow_q[index].idle_slope);
+        limits_q[index].idle_negated <= -sum_t'(shadow_q[index].idle_slope);
+        limits_q[index].hi_less_idle <= sum_t'(shadow_q[index].hi_credit) -
+            sum_t'(shadow_q[index].idle_slope);
+        limits_q[index].lo_less_idle <= sum_t'(shadow_q[index].lo_credit) -
+            sum_t'(shadow_q[index].idle_slope);
+        limits_q[index].zero_over <= shadow_q[index].hi_credit < 0;
+        limits_q[index].zero_under <= shadow_q[index].lo_credit > 0;
+        limits_q[index].inverted <= shadow_q[index].hi_credit < shadow_q[index].lo_credit;
+      end
+    end
+  end
+
+  // Adds of the credit loop are split in halves whose high half is ready for either carry,
+  // because a ripple of the full width would not close the loop in one core cycle.
+  // A subtraction is given as the inverted term, and its one as a bit of ones (each bit
+  // adds one), so that no negation needs a carry chain of its own.
+  function automatic logic sum_negative(input sum_t first, input sum_t second, input sum_t third,
+                                        input logic [1:0] ones);
+    sum_t                    save;
+    sum_t                    carry;
+    logic [        HALF_W:0] low;
+    logic [SUM_W-HALF_W-1:0] high;
+    logic [SUM_W-HALF_W-1:0] high_plus;
+    save = first ^ second ^ third;
+    carry = ((first & second) | (first & third) | (second & third)) << 1;
+    carry[0] = ones[0];
+    low = {1'b0, save[HALF_W-1:0]} + {1'b0, carry[HALF_W-1:0]} + (HALF_W + 1)'(ones[1]);
+    high = save[SUM_W-1:HALF_W] + carry[SUM_W-1:HALF_W];
+    high_plus = save[SUM_W-1:HALF_W] + carry[SUM_W-1:HALF_W] + 1'b1;
+    return low[HALF_W] ? high_plus[SUM_W-HALF_W-1] : high[SUM_W-HALF_W-1];
+  endfunction
+
+  function automatic credit_t credit_sum(input credit_t first, input credit_t second,
+                                         input logic one);
+    logic [  CREDIT_W/2:0] low;
+    logic [CREDIT_W/2-1:0] high;
+    logic [CREDIT_W/2-1:0] high_plus;
+    low = {1'b0, first[CREDIT_W/2-1:0]} + {1'b0, second[CREDIT_W/2-1:0]} + (CREDIT_W / 2 + 1)'(one);
+    high = first[CREDIT_W-1:CREDIT_W/2] + second[CREDIT_W-1:CREDIT_W/2];
+    high_plus = first[CREDIT_W-1:CREDIT_W/2] + second[CREDIT_W-1:CREDIT_W/2] + 1'b1;
+    return {low[CREDIT_W/2] ? high_plus : high, low[CREDIT_W/2-1:0]};
+  endfunction
+
+  // A candidate is kept to the credit's width, which is exact whenever it lies within the
+  // limits and is not taken otherwise.
   function automatic credit_t next_credit(
-      input credit_t credit, input logic [CREDIT_W-1:0] idle, input credit_t hi, input credit_t lo,
+      input credit_t credit, input credit_t hi, input credit_t lo, input limits_t limits,
       input logic sending, input logic open, input logic backlog, input logic [SUM_W-1:0] drop);
-    sum_t value;
-    sum_t risen;
-    value = SUM_W'(credit);
-    risen = SUM_W'(credit) + sum_t'(idle);
+    sum_t    now;
+    credit_t value;
+    logic    over;
+    logic    under;
+    now = SUM_W'(credit);
     if (sending) begin
-      value = SUM_W'(credit) - sum_t'(drop);
+      value = credit_sum(credit, ~CREDIT_W'(drop), 1'b1);
+      over  = sum_negative(SUM_W'(hi), ~now, sum_t'(drop), 2'd1);
+      under = sum_negative(now, ~sum_t'(drop), ~SUM_W'(lo), 2'd3);
     end else if (!open) begin
-      value = SUM_W'(credit);
-    end else if (backlog || credit < 0) begin
-      value = (!backlog && risen > 0) ? '0 : risen;
+      value = credit;
+      over  = sum_negative(SUM_W'(hi), ~now, '0, 2'd1);
+      under = sum_negative(now, ~SUM_W'(lo), '0, 2'd1);
+    end else if ((backlog || credit < 0) && (backlog || !sum_negative(
+            limits.idle_negated, ~now, '0, 2'd1
+        ))) begin
+      value = credit_sum(credit, CREDIT_W'(limits.idle), 1'b0);
+      over  = sum_negative(limits.hi_less_idle, ~now, '0, 2'd1);
+      under = sum_negative(now, ~limits.lo_less_idle, '0, 2'd1);
     end else begin
       value = '0;
+      over  = limits.zero_over;
+      under = limits.zero_under;
     end
-    if (value > SUM_W'(hi)) value = SUM_W'(hi);
-    if (value < SUM_W'(lo)) value = SUM_W'(lo);
-    return CREDIT_W'(value);
+    if (over) value = limits.inverted ? lo : hi;
+    else if (under) value = lo;
+    return value;
   endfunction
 
   always_ff @(posedge clk) begin
@@ -194,12 +338,12 @@ module kt_egress_sched_cbs
         end else begin
           credit_q[index] <= next_credit(
               credit_q[index],
-              active_q[index].idle_slope,
               active_q[index].hi_credit,
               active_q[index].lo_credit,
-              sending_q[index],
-              open_q[index],
-              backlog_q[index],
+              limits_q[index],
+              sending_2_q[index],
+              open_2_q[index],
+              backlog_2_q[index],
               drop_q[index]
           );
         end

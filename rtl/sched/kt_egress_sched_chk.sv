@@ -73,20 +73,23 @@ module kt_egress_sched_chk #(
   end
 
   // GATE AT THE PICK
-  // Stage B sees the gate one cycle before its pick leaves.
+  // Stage B sees the gate one cycle before its pick leaves, and the link state of the
+  // cycle before that.
   logic [NUM_PORTS*kt_pkg::NUM_CLASSES-1:0] gates_q;
   logic [NUM_PORTS-1:0] up_q;
+  logic [NUM_PORTS-1:0] up_2q;
   logic deq_gate_open;
 
   always @(posedge clk) begin
     gates_q <= gate_states;
     up_q    <= port_up;
+    up_2q   <= up_q;
   end
 
   always_comb begin
     deq_gate_open = 1'b1;
     for (int port = 0; port < NUM_PORTS; port++) begin
-      if (int'(deq_stream) / 2 == port && up_q[port]) begin
+      if (int'(deq_stream) / 2 == port && up_2q[port]) begin
         deq_gate_open = gates_q[kt_pkg::NUM_CLASSES*port+int'(deq_queue[2:0])];
       end
     end

@@ -14,7 +14,8 @@ module kt_egress_sched_fit
     input logic [1:0] add_frag_size,
     input logic [1:0][LEN_W:0] wait_octets,
     output logic [NUM_CLASSES-1:0] fits,  // at the pick
-    output logic [NUM_CLASSES-1:0] fits_at_start  // wait taken as 0
+    output logic [NUM_CLASSES-1:0] fits_at_start,  // wait taken as 0
+    output logic [NUM_CLASSES-1:0] fits_longest  // at the pick, any frame without a cut
 );
 
   localparam int unsigned SLACK_W = 16;
@@ -27,16 +28,47 @@ module kt_egress_sched_fit
   typedef logic [SLACK_W-1:0] slack_t;
   typedef logic [NEED_W-1:0] need_t;
 
-  // Time until a scheduled instant, 0 once it is reached and all ones when out of sight.
-  function automatic slack_t slack_to(input sched_time_t target, input sched_time_t now);
-    logic [SCHED_TIME_W:0] difference;
-    difference = {1'b0, target} - {1'b0, now};
-    if (difference[SCHED_TIME_W]) begin
+  // Lead, margin and the longest frame, 1,542 octets on the wire
+  localparam need_t LONGEST_NEED = NEED_W'(LEAD_NS + ((MAX_STORED_OCTETS + 24) * 205 + 255) / 256);
+
+  // Time until a scheduled instant, in two steps. The first subtracts the halves apart
+  // and the second joins them, 0 once the instant is reached and all ones when it is out of
+  // sight, so no add is wider than 32 bits.
+  typedef struct packed {
+    logic [SLACK_W-1:0] low;      // low bits of the difference of the low halves
+    logic               low_big;  // that difference is 2^16 or more
+    logic               borrow;   // the low half of the instant is below that of now
+    logic               same;     // high halves equal
+    logic               next;     // high half of the instant is one above
+    logic               below;    // high half of the instant is below
+  } split_t;
+
+  function automatic split_t split_difference(input sched_time_t target, input sched_time_t now);
+    split_t        result;
+    logic   [32:0] low_difference;
+    logic   [32:0] high_difference;
+    low_difference = {1'b0, target[31:0]} - {1'b0, now[31:0]};
+    high_difference = {1'b0, target[63:32]} - {1'b0, now[63:32]};
+    result.low = low_difference[SLACK_W-1:0];
+    result.low_big = |low_difference[31:SLACK_W];
+    result.borrow = low_difference[32];
+    result.same = high_difference[31:0] == 32'd0;
+    result.next = high_difference[31:0] == 32'd1;
+    result.below = high_difference[32];
+    return result;
+  endfunction
+
+  function automatic slack_t joined(input split_t part);
+    slack_t low_slack;
+    low_slack = part.low_big ? '1 : part.low;
+    if (part.below) begin
       return '0;
-    end else if (|difference[SCHED_TIME_W-1:SLACK_W]) begin
-      return '1;
+    end else if (part.same) begin
+      return part.borrow ? '0 : low_slack;
+    end else if (part.next) begin
+      return part.borrow ? low_slack : '1;
     end
-    return difference[SLACK_W-1:0];
+    return '1;
   endfunction
 
   // Octets on the wire in whole nanoseconds, as 205/256 ns per octet rounded up.
@@ -46,10 +78,32 @@ module kt_egress_sched_fit
     return NEED_W'(product >> 8);
   endfunction
 
-  // STAGE 1: SLACKS AND NEEDS
-  slack_t close_slack_q[NUM_CLASSES];
-  slack_t window_slack_q;
-  slack_t hold_slack_q;
+  // PORT INPUTS
+  // Head lengths and the transmit side's figures arrive late in the cycle, so they are
+  // registered before their products. They are then a cycle older than the time.
+  logic [NUM_CLASSES-1:0][LEN_W-1:0] head_len_q;
+  logic [            1:0][  LEN_W:0] wait_octets_q;
+  logic [            1:0]            frag_size_q;
+  logic                              preempt_active_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_len_q       <= '0;
+      wait_octets_q    <= '0;
+      frag_size_q      <= '0;
+      preempt_active_q <= 1'b0;
+    end else begin
+      head_len_q       <= head_len;
+      wait_octets_q    <= wait_octets;
+      frag_size_q      <= add_frag_size;
+      preempt_active_q <= preempt_active;
+    end
+  end
+
+  // STAGE 1: DIFFERENCES AND NEEDS
+  split_t close_part_q[NUM_CLASSES];
+  split_t window_part_q;
+  split_t hold_part_q;
   need_t frame_need_q[NUM_CLASSES];  // lead, margin and the frame
   need_t cut_need_q;  // lead, margin and the first cut
   need_t [1:0] wait_need_q;
@@ -59,52 +113,64 @@ module kt_egress_sched_fit
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      window_slack_q <= '0;
-      hold_slack_q   <= '0;
-      cut_need_q     <= '0;
-      wait_need_q    <= '0;
-      cuttable_q     <= '0;
-      preemptable_q  <= '0;
-      active_q       <= 1'b0;
+      window_part_q <= '0;
+      hold_part_q   <= '0;
+      cut_need_q    <= '0;
+      wait_need_q   <= '0;
+      cuttable_q    <= '0;
+      preemptable_q <= '0;
+      active_q      <= 1'b0;
       for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-        close_slack_q[class_index] <= '0;
-        frame_need_q[class_index]  <= '0;
+        close_part_q[class_index] <= '0;
+        frame_need_q[class_index] <= '0;
       end
     end else begin
-      window_slack_q <= slack_to(window_start, now_ns);
-      hold_slack_q   <= slack_to(hold_time, now_ns);
-      cut_need_q     <= NEED_W'(LEAD_NS) + octet_ns((LEN_W + 2)'(68 + 64 * int'(add_frag_size)));
+      window_part_q <= split_difference(window_start, now_ns);
+      hold_part_q   <= split_difference(hold_time, now_ns);
+      cut_need_q    <= NEED_W'(LEAD_NS) + octet_ns((LEN_W + 2)'(68 + 64 * int'(frag_size_q)));
       for (int stream = 0; stream < 2; stream++) begin
-        wait_need_q[stream] <= octet_ns((LEN_W + 2)'(wait_octets[stream]));
+        wait_need_q[stream] <= octet_ns((LEN_W + 2)'(wait_octets_q[stream]));
       end
       for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-        close_slack_q[class_index] <= slack_to(close_time[class_index], now_ns);
+        close_part_q[class_index] <= split_difference(close_time[class_index], now_ns);
         frame_need_q[class_index] <= NEED_W'(LEAD_NS) + octet_ns(
-            (LEN_W + 2)'(head_len[class_index]) + (LEN_W + 2)'(24)
+            (LEN_W + 2)'(head_len_q[class_index]) + (LEN_W + 2)'(24)
         );
-        cuttable_q[class_index] <= (LEN_W + 2)'(head_len[class_index]) >=
-            (LEN_W + 2)'(120 + 64 * int'(add_frag_size));
+        cuttable_q[class_index] <= (LEN_W + 2)'(head_len_q[class_index]) >=
+            (LEN_W + 2)'(120 + 64 * int'(frag_size_q));
       end
       preemptable_q <= preemptable;
-      active_q      <= preempt_active;
+      active_q      <= preempt_active_q;
     end
   end
 
   // STAGE 2: VERDICTS
-  function automatic logic fits_before(input tclass_t class_index, input need_t wait_need);
+  slack_t close_slack  [NUM_CLASSES];
+  slack_t window_slack;
+  slack_t hold_slack;
+
+  always_comb begin
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      close_slack[class_index] = joined(close_part_q[class_index]);
+    end
+    window_slack = joined(window_part_q);
+    hold_slack   = joined(hold_part_q);
+  end
+
+  function automatic logic fits_before(input tclass_t class_index, input need_t wait_need,
+                                       input need_t frame_need, input logic cuttable);
     slack_t frame_end;
     slack_t cut_end;
     logic   before_close;
     logic   before_window;
     logic   before_hold;
     logic   cut_in_time;
-    frame_end = SLACK_W'(frame_need_q[class_index]) + SLACK_W'(wait_need);
+    frame_end = SLACK_W'(frame_need) + SLACK_W'(wait_need);
     cut_end = SLACK_W'(cut_need_q) + SLACK_W'(wait_need);
-    before_close = frame_end <= close_slack_q[class_index];
-    before_window = frame_end <= window_slack_q;
-    before_hold = frame_end <= hold_slack_q;
-    cut_in_time = (hold_slack_q < close_slack_q[class_index]) && cuttable_q[class_index] &&
-        (cut_end <= hold_slack_q);
+    before_close = frame_end <= close_slack[class_index];
+    before_window = frame_end <= window_slack;
+    before_hold = frame_end <= hold_slack;
+    cut_in_time = (hold_slack < close_slack[class_index]) && cuttable && (cut_end <= hold_slack);
     if (!preemptable_q[class_index]) begin
       return before_close;
     end else if (!active_q) begin
@@ -117,12 +183,21 @@ module kt_egress_sched_fit
     if (!rst_n) begin
       fits          <= '0;
       fits_at_start <= '0;
+      fits_longest  <= '0;
     end else begin
       for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
         fits[class_index] <= fits_before(
-            CLASS_W'(class_index), wait_need_q[preemptable_q[class_index]]
+            CLASS_W'(class_index),
+            wait_need_q[preemptable_q[class_index]],
+            frame_need_q[class_index],
+            cuttable_q[class_index]
         );
-        fits_at_start[class_index] <= fits_before(CLASS_W'(class_index), '0);
+        fits_at_start[class_index] <= fits_before(
+            CLASS_W'(class_index), '0, frame_need_q[class_index], cuttable_q[class_index]
+        );
+        fits_longest[class_index] <= fits_before(
+            CLASS_W'(class_index), wait_need_q[preemptable_q[class_index]], LONGEST_NEED, 1'b0
+        );
       end
     end
   end

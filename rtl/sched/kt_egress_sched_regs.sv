@@ -134,24 +134,26 @@ module kt_egress_sched_regs #(
     end
   end
 
+  // At most one register matches, so the read value is an OR of the selected ones, which
+  // synthesizes as a tree rather than a chain of priorities.
   always_comb begin
     read_value = '0;
     for (int port = 0; port < NUM_PORTS; port++) begin
       if (is_mode && (mode_word == (REG_OFFSET_W - 2)'(port))) begin
-        read_value[NUM_CLASSES-1:0] = mode_shadow_q[port];
+        read_value[NUM_CLASSES-1:0] |= mode_shadow_q[port];
       end
       if (is_hold && (hold_word == (REG_OFFSET_W - 2)'(port))) begin
-        read_value[0] = hold_q[port];
+        read_value[0] |= hold_q[port];
       end
     end
     if (is_link) begin
-      read_value[NUM_PORTS-1:0] = port_up;
+      read_value[NUM_PORTS-1:0] |= port_up;
     end
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
       if (is_status && (status_word == (REG_OFFSET_W - 2)'(queue))) begin
-        read_value[0]         = queue_nonempty[queue];
-        read_value[1]         = queue_waiting[queue];
-        read_value[16+:LEN_W] = queue_nonempty[queue] ? queue_head_len[queue] : '0;
+        read_value[0] |= queue_nonempty[queue];
+        read_value[1] |= queue_waiting[queue];
+        read_value[16+:LEN_W] |= queue_nonempty[queue] ? queue_head_len[queue] : '0;
       end
     end
   end
@@ -194,7 +196,7 @@ module kt_egress_sched_regs #(
   end
 
   always_ff @(posedge clk) begin
-    if (local_req && !regs.we) begin
+    if (regs.req && !regs.we) begin
       rdata_q <= hit ? read_value : '0;
     end
   end

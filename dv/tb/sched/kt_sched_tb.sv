@@ -41,11 +41,12 @@ module kt_sched_tb #(
   localparam logic [15:0] CREDIT = 16'h14;
 
   // TIME ARITHMETIC
-  // PTP time as one count of 2^-32 ns, starting at 100 s.
+  // PTP time as one count of 2^-32 ns. It starts 150 us before the low 32 bits of the
+  // schedule time wrap (at about 103 s), so the longer tests cross that boundary.
   typedef logic [127:0] wide_t;
   localparam wide_t NS_UNIT = 128'h1_0000_0000;
   localparam wide_t SEC_UNIT = 128'd1_000_000_000 * NS_UNIT;
-  localparam wide_t START_TIME = 128'd100 * SEC_UNIT;
+  localparam wide_t START_TIME = (128'd24 * 128'h1_0000_0000 - 128'd150_000) * NS_UNIT;
   localparam wide_t INCREMENT = {88'd0, DEFAULT_INC_NS, DEFAULT_INC_FRAC};
 
   function automatic ptp_time_t split(wide_t value);
@@ -355,6 +356,7 @@ module kt_sched_tb #(
   } snapshot_t;
 
   snapshot_t snapshots[HISTORY];
+  bit        up_delayed[NUM_PORTS];  // the unit takes the link state a cycle late
   int unsigned valid_snapshots = 0;
 
   // PROBES
@@ -383,8 +385,10 @@ module kt_sched_tb #(
     return (target > now) ? target - now : 0;
   endfunction
 
-  function automatic bit model_fits(snapshot_t snap, int port, int class_index, bit with_wait,
-                                    int length = -1);
+  // The times and the marking come from one cycle, the head lengths and the transmit
+  // side's figures from the cycle before it.
+  function automatic bit model_fits(snapshot_t snap, snapshot_t inputs, int port, int class_index,
+                                    bit with_wait, int length = -1);
     longint unsigned wait_ns;
     longint unsigned frame_end;
     longint unsigned cut_end;
@@ -392,28 +396,33 @@ module kt_sched_tb #(
     longint unsigned hold_slack;
     int unsigned len;
     bit before_close;
-    len = length < 0 ? snap.head_len[NUM_CLASSES*port+class_index] : length;
+    len = length < 0 ? inputs.head_len[NUM_CLASSES*port+class_index] : length;
     wait_ns = with_wait ?
-        octet_ns(snap.wait_octets[port][snap.preemptable[port][class_index]]) : 0;
+        octet_ns(inputs.wait_octets[port][snap.preemptable[port][class_index]]) : 0;
     frame_end = TX_LEAD_NS + FIT_MARGIN_NS + wait_ns + octet_ns(len + 24);
-    cut_end = TX_LEAD_NS + FIT_MARGIN_NS + wait_ns + octet_ns(68 + 64 * snap.frag[port]);
+    cut_end = TX_LEAD_NS + FIT_MARGIN_NS + wait_ns + octet_ns(68 + 64 * inputs.frag[port]);
     close_slack = slack(snap.close_time[port][class_index], snap.now);
     hold_slack = slack(snap.hold[port], snap.now);
     before_close = frame_end <= close_slack;
     if (!snap.preemptable[port][class_index]) return before_close;
-    if (!snap.active[port]) return before_close && frame_end <= slack(snap.window[port], snap.now);
+    if (!inputs.active[port]) return before_close && frame_end <= slack(snap.window[port], snap.now);
     return (before_close && frame_end <= hold_slack) ||
         (snap.hold[port] < snap.close_time[port][class_index] &&
-         len + 4 >= 124 + 64 * snap.frag[port] && cut_end <= hold_slack);
+         len + 4 >= 124 + 64 * inputs.frag[port] && cut_end <= hold_slack);
   endfunction
 
   // SHAPER MODEL
-  // Stage 1 of the update registers what the class did, stage 2 changes the credit.
-  longint credit_model [NUM_PORTS][CBS_PER_PORT];
-  bit     sending_q    [NUM_PORTS][CBS_PER_PORT];
-  bit     open_q       [NUM_PORTS][CBS_PER_PORT];
-  bit     backlog_q    [NUM_PORTS][CBS_PER_PORT];
-  longint drop_q       [NUM_PORTS][CBS_PER_PORT];
+  // Stage 1 of the update registers what the class did, stage 2 the fall of the credit,
+  // and stage 3 changes the credit.
+  longint      credit_model [NUM_PORTS][CBS_PER_PORT];
+  bit          sending_q    [NUM_PORTS][CBS_PER_PORT];
+  bit          open_q       [NUM_PORTS][CBS_PER_PORT];
+  bit          backlog_q    [NUM_PORTS][CBS_PER_PORT];
+  int unsigned octets_q     [NUM_PORTS][CBS_PER_PORT];
+  bit          sending_2_q  [NUM_PORTS][CBS_PER_PORT];
+  bit          open_2_q     [NUM_PORTS][CBS_PER_PORT];
+  bit          backlog_2_q  [NUM_PORTS][CBS_PER_PORT];
+  longint      drop_q       [NUM_PORTS][CBS_PER_PORT];
 
   function automatic logic [NUM_CLASSES-1:0] model_shaper_ok(int port);
     logic [NUM_CLASSES-1:0] result;
@@ -561,7 +570,7 @@ module kt_sched_tb #(
       snap.wait_octets[port][1] = wait_bits[port][1];
       snap.active[port] = active_bits[port];
       snap.frag[port] = frag_bits[port];
-      snap.up[port] = port_up[port];
+      snap.up[port] = up_delayed[port];
     end
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
       snap.nonempty[queue] = sched.queue_nonempty[queue];
@@ -581,8 +590,9 @@ module kt_sched_tb #(
   endfunction
 
   // Highest class that stage A may choose for a stream in the cycle of snap, with the fits
-  // of two cycles before.
-  function automatic int model_choice(snapshot_t snap, snapshot_t fit_snap, int stream);
+  // that the times of two cycles before and the inputs of three cycles before give.
+  function automatic int model_choice(snapshot_t snap, snapshot_t fit_times, snapshot_t fit_inputs,
+                                      int stream);
     int choice;
     int port;
     choice = -1;
@@ -596,7 +606,7 @@ module kt_sched_tb #(
             (snap.preemptable[port][class_index] == stream[0]) &&
             !snap.pending[stream^1][class_index] && snap.shaper_ok[port][class_index] &&
             (!snap.up[port] || (snap.gates[port][class_index] &&
-                                model_fits(fit_snap, port, class_index, 1'b1)));
+                                model_fits(fit_times, fit_inputs, port, class_index, 1'b1)));
       end
       if (eligible) choice = class_index;
     end
@@ -604,15 +614,15 @@ module kt_sched_tb #(
   endfunction
 
   function automatic void check_cycle(snapshot_t snap);
-    // fits of this cycle come from the inputs of two cycles before
-    if (valid_snapshots >= 2) begin
+    // fits of this cycle come from the times of two cycles before
+    if (valid_snapshots >= 3) begin
       for (int port = 0; port < NUM_PORTS; port++) begin
         for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-          check(u_dut.fits[port][class_index] == model_fits(snapshots[1], port, class_index, 1),
+          check(u_dut.fits[port][class_index] == model_fits(snapshots[1], snapshots[2], port, class_index, 1),
                 $sformatf("fit of port %0d class %0d: %0b", port, class_index,
                           u_dut.fits[port][class_index]));
           check(u_dut.fits_at_start[port][class_index] ==
-                    model_fits(snapshots[1], port, class_index, 0),
+                    model_fits(snapshots[1], snapshots[2], port, class_index, 0),
                 $sformatf("start fit of port %0d class %0d: %0b", port, class_index,
                           u_dut.fits_at_start[port][class_index]));
         end
@@ -620,7 +630,7 @@ module kt_sched_tb #(
     end
 
     // start permits from the picked frame of the cycle before
-    if (valid_snapshots >= 3) begin
+    if (valid_snapshots >= 4) begin
       for (int port = 0; port < NUM_PORTS; port++) begin
         for (int side = 0; side < 2; side++) begin
           snapshot_t previous;
@@ -630,7 +640,7 @@ module kt_sched_tb #(
           class_index = previous.picked_class[2*port+side];
           expected = !previous.picked[2*port+side] || !previous.up[port] ||
               (previous.gates[port][class_index] && previous.shaper_ok[port][class_index] &&
-               model_fits(snapshots[2], port, class_index, 0));
+               model_fits(snapshots[2], snapshots[3], port, class_index, 0));
           check(start_ok_bits[port][side] == expected,
                 $sformatf("start_ok of port %0d side %0d class %0d: %0b", port, side,
                           class_index, start_ok_bits[port][side]));
@@ -638,14 +648,14 @@ module kt_sched_tb #(
       end
     end
 
-    // a pick was chosen by stage A two cycles before, with fits from two cycles before that
-    if (sched.deq_valid && valid_snapshots >= 4) begin
+    // a pick was chosen by stage A two cycles before
+    if (sched.deq_valid && valid_snapshots >= 5) begin
       int stream;
       int class_index;
       int expected;
       stream = int'(sched.deq_stream);
       class_index = int'(sched.deq_queue) % NUM_CLASSES;
-      expected = model_choice(snapshots[1], snapshots[3], stream);
+      expected = model_choice(snapshots[1], snapshots[3], snapshots[4], stream);
       check(snapshots[1].want[stream] && !snapshots[1].full[stream],
             $sformatf("pick for stream %0d that did not want one", stream));
       check(class_index == expected, $sformatf(
@@ -654,7 +664,7 @@ module kt_sched_tb #(
         check(snapshots[0].gates[stream/2][class_index],
               $sformatf("stream %0d picked class %0d with its gate closed", stream, class_index));
         // the frame handed over is the head now, which must fit on the values stage A used
-        check(model_fits(snapshots[3], stream / 2, class_index, 1'b1,
+        check(model_fits(snapshots[3], snapshots[4], stream / 2, class_index, 1'b1,
                          int'(sched.queue_head_len[sched.deq_queue])),
               $sformatf("stream %0d picked a frame of %0d octets of class %0d that does not fit",
                         stream, sched.queue_head_len[sched.deq_queue], class_index));
@@ -692,13 +702,17 @@ module kt_sched_tb #(
         int class_index;
         settings = shaper_active[port][shaper];
         credit_model[port][shaper] = next_credit(
-            credit_model[port][shaper], settings, sending_q[port][shaper],
-            open_q[port][shaper], backlog_q[port][shaper], drop_q[port][shaper]);
+            credit_model[port][shaper], settings, sending_2_q[port][shaper],
+            open_2_q[port][shaper], backlog_2_q[port][shaper], drop_q[port][shaper]);
+        sending_2_q[port][shaper] = sending_q[port][shaper];
+        open_2_q[port][shaper] = open_q[port][shaper];
+        backlog_2_q[port][shaper] = backlog_q[port][shaper];
+        drop_q[port][shaper] = settings.send * longint'(octets_q[port][shaper]);
         class_index = settings.class_index;
         sending_q[port][shaper] = sent_busy_bits[port] && sent_class_bits[port] == class_index;
         open_q[port][shaper] = gate_states[port][class_index];
         backlog_q[port][shaper] = sched.queue_nonempty[NUM_CLASSES*port+class_index];
-        drop_q[port][shaper] = settings.send * longint'(sent_octet_bits[port]);
+        octets_q[port][shaper] = sent_octet_bits[port];
       end
     end
   endfunction
@@ -838,6 +852,7 @@ module kt_sched_tb #(
           end
         end
       end
+      for (int port = 0; port < NUM_PORTS; port++) up_delayed[port] = port_up[port];
       for (int age = HISTORY - 1; age > 0; age--) snapshots[age] = snapshots[age-1];
       snapshots[0] = snap;
       if (valid_snapshots < HISTORY) valid_snapshots <= valid_snapshots + 1;
@@ -869,6 +884,10 @@ module kt_sched_tb #(
         sending_q[port][shaper] = 1'b0;
         open_q[port][shaper] = 1'b0;
         backlog_q[port][shaper] = 1'b0;
+        octets_q[port][shaper] = 0;
+        sending_2_q[port][shaper] = 1'b0;
+        open_2_q[port][shaper] = 1'b0;
+        backlog_2_q[port][shaper] = 1'b0;
         drop_q[port][shaper] = 0;
       end
     end
