@@ -16,6 +16,7 @@ module kt_bm_eg_commit_chk #(
     input logic [                           DESC_W-1:0]             pop_desc,
     input logic [                      NUM_STREAMS-1:0]             frame_start,
     input logic [                      NUM_STREAMS-1:0]             frame_refused,
+    input logic [                      NUM_STREAMS-1:0]             sink_start,
     input logic [kt_pkg::NUM_CLASSES*(NUM_PORTS+1)-1:0][DESC_W-1:0] queue_head,
     input logic                                                     tentative_read,
     input logic                                                     count_only_read,
@@ -83,14 +84,18 @@ module kt_bm_eg_commit_chk #(
   // CELLS HELD WHILE TENTATIVE
   // Each stream keeps the cells it read for a tentative frame in read order. They are
   // counted one by one after the start or dropped with a refusal, and none is freed before.
-  int unsigned                 held_count[  NUM_CELLS];
-  logic        [CELL_ID_W-1:0] held_list [NUM_STREAMS] [$];
+  int unsigned                 held_count  [  NUM_CELLS];
+  logic        [CELL_ID_W-1:0] held_list   [NUM_STREAMS]                                       [$];
+  int unsigned                 held_started[NUM_STREAMS];  // oldest entries, of started frames
 
   // The checks run in the clocked block on the lists before their update, because the
   // simulator does not wake a combinational block when the contents of a queue change.
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (int stream = 0; stream < NUM_STREAMS; stream++) held_list[stream].delete();
+      for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+        held_list[stream].delete();
+        held_started[stream] = 0;
+      end
       for (int index = 0; index < NUM_CELLS; index++) held_count[index] = 0;
     end else begin
       if (count_only_read) begin
@@ -113,20 +118,30 @@ module kt_bm_eg_commit_chk #(
       if (count_only_read && held_list[read_stream].size() != 0) begin
         held_count[held_list[read_stream][0]]--;
         void'(held_list[read_stream].pop_front());
+        if (held_started[read_stream] != 0) held_started[read_stream]--;
       end
       if (merge_free && held_list[merge_stream].size() != 0) begin
         held_count[held_list[merge_stream][0]]--;
         void'(held_list[merge_stream].pop_front());
+        if (held_started[merge_stream] != 0) held_started[merge_stream]--;
       end
+
+      // A refusal drops only the cells of the given-back frame, which follow those of a
+      // started frame still being counted.
       for (int stream = 0; stream < NUM_STREAMS; stream++) begin
         if (frame_refused[stream]) begin
-          foreach (held_list[stream][index]) held_count[held_list[stream][index]]--;
-          held_list[stream].delete();
+          while (held_list[stream].size() > held_started[stream]) begin
+            held_count[held_list[stream][$]]--;
+            void'(held_list[stream].pop_back());
+          end
         end
       end
       if (tentative_read) begin
         held_list[read_stream].push_back(read_cell);
         held_count[read_cell]++;
+      end
+      for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+        if (sink_start[stream]) held_started[stream] = held_list[stream].size();
       end
     end
   end
@@ -150,6 +165,7 @@ bind kt_bm_egress kt_bm_eg_commit_chk #(
     .pop_desc       (pop_desc),
     .frame_start    (sched.frame_start),
     .frame_refused  (sched.frame_refused),
+    .sink_start     (reader_start),
     .queue_head     (queue_head),
     .tentative_read (grant_valid && p0_read.tentative),
     .count_only_read(grant_valid && p0_read.count_only),

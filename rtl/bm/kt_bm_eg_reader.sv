@@ -303,7 +303,9 @@ module kt_bm_eg_reader #(
       held_count_q   <= '0;
       held_release_q <= 1'b0;
     end else if (held_push || held_pop || confirm || give_back || held_release_q) begin
-      if (give_back) begin
+      // While the cells of the frame before are counted, the list is not the given-back
+      // frame's, because that frame has not read yet.
+      if (give_back && !held_release_q) begin
         held_count_q <= '0;
       end else if (held_push) begin
         held_count_q <= held_count_q + 1'b1;

@@ -181,6 +181,11 @@ module kt_bm_egress #(
   logic                      free_hold;
   logic    [   STREAM_W-1:0] grant_index;
 
+  // The sink's start is read only by the commit checker at this level.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic    [NUM_STREAMS-1:0] reader_start;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Read pipeline: P0 issues the read, kt_bm accesses the RAMs in P1, the count is settled in
   // P2, and data and link return in P3.
   logic                      p1_valid_q;
@@ -218,6 +223,7 @@ module kt_bm_egress #(
         (p3_q.stream == STREAM_W'(stream));
     assign reader_credit[stream] = stream_out[stream].credit;
     assign reader_done[stream] = stream_out[stream].done;
+    assign reader_start[stream] = stream_out[stream].start;
     assign reader_bank[stream] = reader_data[stream] ?
         NUM_BANKS'(1) << reader_request_cell[stream][kt_bm_pkg::BANK_W-1:0] : '0;
 

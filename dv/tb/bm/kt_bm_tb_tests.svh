@@ -880,10 +880,15 @@ task automatic test_refuse_link_down(int rounds);
       sink_mode[stream] = SINK_RANDOM;
       sink_percent[stream] = 30 + $urandom_range(70);
     end
+    // Frames are spaced as in random, because the fetches that refusals repeat take read
+    // slots from the cell writes, and closer frames are truncated.
     for (int index = 0; index < 6; index++)
-      for (int ctx = 0; ctx < NUM_CTX; ctx++)
-        void'(add_frame(ctx, random_len(), random_dest(ctx, 40, 0, 1'b1),
-                        $urandom_range(NUM_CLASSES - 1), 10 + $urandom_range(40), 3));
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+        int len;
+        len = random_len();
+        void'(add_frame(ctx, len, random_dest(ctx, 40, 0, 1'b1), $urandom_range(NUM_CLASSES - 1),
+                        40 + 4 * ((len + 7) / 8) + $urandom_range(60), 3));
+      end
     wait_drivers();
     cycles(20 + $urandom_range(200));
     port_up[port] <= 1'b0;
