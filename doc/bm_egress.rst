@@ -233,7 +233,7 @@ express stream waits in the arbiter for at most the other express streams, one c
 The loop from a frame's ``start`` to the next frame's first two cells at the sink (pop,
 ``stream_want``, pick, peek and reads) must stay under the 24 core cycles of a 64-octet
 frame on the wire. With a backlogged queue and a sink that starts at once, the
-testbench measures 14 cycles for 64-octet frames (one cell) and 19 cycles for 128-octet
+testbench measures 13 cycles for 64-octet frames (one cell) and 18 cycles for 128-octet
 frames, where the second cell waits for the link of the first (``make test-bm``,
 ``start_loop``).
 

@@ -227,7 +227,7 @@ take about a minute on eight cores, builds included.
      - 40 frames of 64 octets, then 40 of 128 octets, backlogged in one queue of port 1
        and released to a line-rate sink that starts each frame at once. The cycles from
        one frame's ``start`` to the next frame's first two cells (its only cell for 64
-       octets) must stay below 24. Seed 1 gives 14 and 19 cycles.
+       octets) must stay below 24. Seed 1 gives 13 and 18 cycles.
 
 ``make test-bm-soak`` runs a random test of 5,000 frames per context at full size. It is
 not part of ``test`` and takes about three minutes. ``BM_SEED`` selects another seed for any
@@ -261,7 +261,7 @@ each test.
        sent again
      - ``refuse_random`` (counts printed at the end)
    * - Tentative frame given back at a link drop
-     - ``refuse_link_down`` (2 on seed 1)
+     - ``refuse_link_down`` (1 on seed 1)
 
 Failing cases
 -------------
@@ -289,3 +289,6 @@ Limits
   takes about 17 minutes per configuration, so it is not part of ``test-bm``.
 * A sink's ``start`` in the cycle the abort beat of a link drop reaches it is left to
   chance, and no test counts it.
+* A refused frame is fetched again, and these reads take slots from the cell writes. With
+  30% of frames refused and frames closer than in ``random``, ``refuse_link_down`` saw
+  frames truncated for want of a staging cell, so its frames are spaced as in ``random``.
