@@ -31,12 +31,10 @@ TOP_TESTS := registers line_rate line_rate_preempt reassembly latency preempt_ed
 # run, and their failure is reported without failing the target.
 # gate tests: the gate lists are not built yet, so the scheduler window answers the gate
 # registers with an error and sched_gates stays tied open
-# shaper_rates, shaper_rv2_5, timed_apply, gcl_depth: the shapers are not built and the gate
-# lists are not wired into the scheduler, so their registers answer with an error
-# strict_two_classes: without commit at start a class-1 frame is picked between every two
-# class-3 frames (RV2-3)
-TOP_KNOWN_FAIL := $(TOP_GATE_TESTS) shaper_rates shaper_rv2_5 strict_two_classes \
-	timed_apply gcl_depth
+# shaper_rates: the credit of a shaped class gains on the model by about 25 bits a
+# microsecond, so some of its frames start with the model's credit below what a pick allows
+# strict_two_classes: a class-1 frame still leaves between every two class-3 frames (RV2-3)
+TOP_KNOWN_FAIL := $(TOP_GATE_TESTS) shaper_rates strict_two_classes
 
 # More start states: every flop starts at random values drawn from the seed
 TOP_START_SEEDS := 2 3 4 5 6
