@@ -103,10 +103,14 @@ $(COV_TOP_DIR)/run/$(3).status: $(COV_TOP_BIN)
 		$(TOP_KNOWN_FAIL))
 endef
 
-$(foreach test,$(TOP_TESTS),$(eval $(call cov_top_run,$(test),,$(test))))
+# The four runs of the gate target take about 16 CPU-minutes each without coverage. They
+# are left out here and run in test-top only. The shorter gate tests and the gate list and
+# scheduler benches reach the same logic, with every preemption setting and addFragSize.
+COV_TOP_TESTS := $(filter-out gate_target%,$(TOP_TESTS))
+$(foreach test,$(COV_TOP_TESTS),$(eval $(call cov_top_run,$(test),,$(test))))
 $(foreach seed,$(TOP_START_SEEDS), \
 	$(eval $(call cov_top_run,smoke,--seed $(seed),smoke_seed$(seed))))
-COV_TOP_RUNS := $(TOP_TESTS) $(addprefix smoke_seed,$(TOP_START_SEEDS))
+COV_TOP_RUNS := $(COV_TOP_TESTS) $(addprefix smoke_seed,$(TOP_START_SEEDS))
 
 coverage-top: $(addprefix $(COV_TOP_DIR)/run/,$(addsuffix .status,$(COV_TOP_RUNS)))
 
