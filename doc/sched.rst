@@ -290,20 +290,29 @@ Credit-based shapers
 Each port has two shapers, each assigned to one of its classes by ``CBS_CTL``, with an
 idle slope, a send slope and the high and low credit limits of IEEE 802.1Q. The credit is
 a signed count of bits with 12 fraction bits. Every core cycle the credit of an enabled
-shaper changes as follows, in this order:
+shaper changes as follows:
 
-* while an mPacket of the class is in progress at the transmit MAC Merge
-  (``mm.sent_busy`` with ``sent_class``), it falls by ``SEND_SLOPE`` for every octet sent
-  (``sent_octets``), with the preamble, SMD, fragment count, MCRC, /T/ and IPG of the
-  class's mPackets counted, and it does not rise,
-* otherwise, while the class's gate is closed, it is held,
-* otherwise, while the queue holds a frame or the credit is negative, it rises by
-  ``IDLE_SLOPE``, and not above 0 while the queue is empty,
-* otherwise a positive credit is reset to 0 when the queue is empty,
+* it falls by ``SEND_SLOPE`` for every octet that the transmit MAC Merge sends for the
+  class (``mm.sent_octets`` with ``sent_class``), with the preamble, SMD, fragment count,
+  MCRC, /T/ and IPG of the class's mPackets counted,
+* it rises by ``IDLE_SLOPE`` while an mPacket of the class is in progress
+  (``mm.sent_busy`` with ``sent_class``), and otherwise, while the class's gate is open,
+  when the queue holds a frame or the credit is negative, and then not above 0 while the
+  queue is empty,
+* it is held in the other cycles, except that a positive credit is reset to 0 when the
+  queue is empty, no mPacket of the class is in progress and the gate is open,
 * it is clamped to ``LO_CREDIT`` and ``HI_CREDIT``.
 
+The credit rises during a transmission as well and the octets take off the full port rate,
+so that over a transmission of ``t`` the credit changes by ``(idleSlope - portTransmitRate)
+x t``, the send slope of IEEE 802.1Q. The transmit MAC Merge runs ahead of the pins by up
+to its FIFO, so a rule that counted the send slope only while the controller is busy would
+give a class slightly more than its idle slope. Counting the octets and the idle slope
+apart keeps the long-run rate of a backlogged class exactly at its idle slope.
+
 ``IDLE_SLOPE`` is given per core cycle and ``SEND_SLOPE`` per octet, so software sets
-``IDLE_SLOPE = idleSlope x 2.7778 ns`` and ``SEND_SLOPE = 8 - idleSlope x 0.8 ns``, both in
+``IDLE_SLOPE = idleSlope x 2.7778 ns`` and ``SEND_SLOPE = portTransmitRate x 0.8 ns``, which
+is 8 bits at 10 Gb/s, both in
 bits. The class is eligible while its credit is not negative. When both shapers name one
 class, shaper 0 governs and shaper 1 is ignored. The update is pipelined over three cycles
 (the transmit reports registered, the fall of the credit, the credit), and eligibility is
