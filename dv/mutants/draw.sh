@@ -19,3 +19,4 @@ draw host 3 test-top "rtl/host/*.sv" 1
 # Later draws add rows for units that came after the first draw
 draw time 4 test-time "rtl/time/kt_time.sv rtl/time/kt_time_clock.sv rtl/time/kt_time_regs.sv rtl/time/kt_time_two_step.sv"
 draw time_local 2 test-time_local "rtl/time/kt_time_local.sv"
+draw sched_gcl 4 test-sched_gcl "rtl/sched/kt_egress_sched_clock.sv rtl/sched/kt_egress_sched_gcl.sv rtl/sched/kt_egress_sched_lookahead.sv rtl/sched/kt_egress_sched_walker.sv"
