@@ -287,8 +287,19 @@ module kt_host
       .frame_aborted    (to_cpu_abort)
   );
 
-  // The CPU sink never refuses, so a frame starts when its first cell arrives.
-  assign cpu_stream.start  = cpu_stream.valid && !cpu_stream.abort && cpu_stream.first;
+  // The CPU sink never refuses, so a frame starts when its first cell arrives. The start is
+  // registered to keep the cell interface free of paths through the unit.
+  logic cpu_start_q;
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      cpu_start_q <= 1'b0;
+    end else if (cpu_start_q || cpu_stream.valid) begin
+      cpu_start_q <= cpu_stream.valid && !cpu_stream.abort && cpu_stream.first;
+    end
+  end
+
+  assign cpu_stream.start  = cpu_start_q;
   assign cpu_stream.refuse = 1'b0;
 
   kt_host_cpu_in u_cpu_in (
