@@ -3,7 +3,8 @@ Design review
 
 The plan was reviewed before design work by reviewers who had only the requirements and
 the plan. They worked concrete cases through it and reported the faults they could show.
-A second review of the plan later added the cases R2-1 to R2-5. The plan was fixed as
+A second review of the plan later added the cases R2-1 to R2-5, and a review of the
+release-2 part of the plan the cases RV2-1 to RV2-5. The plan was fixed as
 stated below. The last column names the test or run that covers each case, and its state
 on the current design is kept in the known-issues list in the README.
 
@@ -51,8 +52,11 @@ on the current design is kept in the known-issues list in the README.
      - The next frame is picked about 256 ns before it starts, so a 200-octet express frame
        that fits at pick time overruns its gate by about 150 octets.
      - medium (release 2)
-     - Length-aware gating checks against the projected start time.
-     - not built yet
+     - Length-aware gating checks against the projected start time. In the design every
+       fit is judged at the pins, at the pick and again when the frame is about to start
+       (``doc/sched.rst``).
+     - ``test-top`` gate_target, gate_target_af3, gate_target_nopreempt,
+       gate_target_nopreempt_af3 (every started frame fits at the pins); ``test-sched`` gates
    * - DR-6
      - A multicast frame is queued to ports 1, 3 and 5. Port 5 goes down and a chain
        walker without the fan-out frees cells that ports 1 and 3 still read.
@@ -137,8 +141,9 @@ on the current design is kept in the known-issues list in the README.
        frames and starts after the gate has closed.
      - medium (release 2)
      - Gate and length are rechecked when the frame is about to start, and its descriptor
-       and cells are kept until then.
-     - not built yet
+       and cells are kept until then (commit at start, ``doc/sched.rst``).
+     - ``test-top`` gate_refuse_express; ``test-bm`` refuse_random, refuse_link_down;
+       ``test-sched`` refuse; checker ``kt_bm_eg_commit_chk``
    * - R2-3
      - At a gate-list switchover the new list begins with an express window, but HOLD and
        the length check still read the old list and let a preemptable frame start 10 ns
@@ -146,7 +151,7 @@ on the current design is kept in the known-issues list in the README.
      - medium (release 2)
      - Once a new list is armed, HOLD and the length check look across the base time into
        its first entries.
-     - not built yet
+     - ``test-top`` gate_armed_window; ``test-sched_gcl`` hold_first, switchover
    * - R2-4
      - The partner ends class 0 frame A with SMD-S, turns preemption off and sends class
        0 frame B with SMD-E. Express-first enqueue puts B ahead of A.
@@ -161,6 +166,72 @@ on the current design is kept in the known-issues list in the README.
      - The host pads CPU frames shorter than 60 octets with zeros before the injection
        context, and the stored length includes the padding.
      - ``test-top`` forwarding (58-octet CPU frame)
+
+Review of the release-2 plan
+----------------------------
+
+The release-2 part of the plan (PTP clock, time in the XGMII domains, gate lists, HOLD and
+guard band, length-aware gating with commit at start, shapers) was reviewed in the same
+way by a reviewer who had only the requirements and the plan. It showed the cases below,
+and the plan was changed as stated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RV2-1
+     - A list keeps class 0's gate open all cycle and keeps it out of an express window by
+       HOLD alone. A 100-octet class-0 frame is picked, an express frame goes first, and
+       the frame is refused at start. A rule that bars a refused queue until its gate
+       changes bars class 0 for ever, and admission then drops all its frames.
+     - high
+     - No bar on a gate change. A refused queue is eligible again as soon as its head
+       frame passes the pick check with the time then current. A refusal costs one fetch.
+     - ``test-top`` gate_refuse_express; ``test-sched`` refuse (each refused queue picked
+       again); ``test-bm`` refuse_random
+   * - RV2-2
+     - Preemption is not active. A 1,500-octet class-0 frame ends at the transmit MAC
+       Merge 1 ns before an express window, but the transmit FIFO and synchronizers put
+       its last 74 octets on the pins inside the window. An express frame can likewise end
+       after its gate closes.
+     - high
+     - Every fit is judged at the pins: now, plus the controller's worst lead over the
+       pins, plus the frame. With preemption not active, the next express window's start
+       counts as a gate close for preemptable queues.
+     - ``test-top`` gate_target_nopreempt, gate_target_nopreempt_af3, gate_target,
+       gate_target_af3 (pins checks); ``test-tx_mm`` lead and wait checks
+   * - RV2-3
+     - Classes 3 and 1 share a stream and are backlogged with two-cell frames. The next
+       pick comes before the fetched class-3 frame A has started, class 3 already has its
+       one fetched frame, so class 1's B is picked, and the output alternates A, B, A', B'.
+     - high
+     - A stream picks its next frame only after its current frame has started. The loop
+       from a start to the next frame's first cells must stay under the 24 cycles of a
+       64-octet frame, and release 1's line-rate tests must still pass.
+     - ``test-top`` strict_two_classes, line_rate, line_rate_preempt; ``test-sched``
+       rv2_3; ``test-bm`` start_loop
+   * - RV2-4
+     - With addFragSize 1, a cut frame's 182-octet remainder cannot be cut and resumes one
+       cycle before HOLD. A guard band from a formula with a fixed 123-octet run is 43 ns
+       short, and 54 preemptable octets land in the express window.
+     - medium
+     - The longest run that cannot be cut is 123 + 64 x addFragSize octets, and the
+       smallest safe guard band uses it (``doc/sched.rst``).
+     - ``test-top`` gate_target_af3, gate_armed_window (addFragSize 0 to 3)
+   * - RV2-5
+     - An idle slope of 1 Gb/s and 1,000-octet frames every 10 us (0.8 Gb/s). With credit
+       rising only while a frame waits, a negative credit never recovers while the queue
+       is empty, and each frame waits 7 to 8 us per hop.
+     - medium
+     - The shaper follows IEEE 802.1Q: send slope while transmitting, otherwise idle slope
+       while a frame waits or while the credit is negative up to 0, positive credit reset
+       to 0 when the queue empties, held while the gate is closed, clamped to the limits.
+     - ``test-top`` shaper_rv2_5; ``test-sched`` shaper
 
 Cases found after the reviews
 -----------------------------
