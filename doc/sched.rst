@@ -308,15 +308,17 @@ so that over a transmission of ``t`` the credit changes by ``(idleSlope - portTr
 x t``, the send slope of IEEE 802.1Q. The transmit MAC Merge runs ahead of the pins by up
 to its FIFO, so a rule that counted the send slope only while the controller is busy would
 give a class slightly more than its idle slope. Counting the octets and the idle slope
-apart keeps the long-run rate of a backlogged class exactly at its idle slope.
+apart keeps the long-run rate of a backlogged class exactly at its idle slope. The fall
+of a cycle is taken after its rise, hold or reset, so a rise that stops at 0 is still
+followed by the fall of the same cycle. The transmit MAC Merge reports octets only while
+``sent_busy`` is asserted, so in the switch every fall comes with a rise.
 
 ``IDLE_SLOPE`` is given per core cycle and ``SEND_SLOPE`` per octet, so software sets
-``IDLE_SLOPE = idleSlope x 2.7778 ns`` and ``SEND_SLOPE = portTransmitRate x 0.8 ns``, which
-is 8 bits at 10 Gb/s, both in
-bits. The class is eligible while its credit is not negative. When both shapers name one
-class, shaper 0 governs and shaper 1 is ignored. The update is pipelined over three cycles
-(the transmit reports registered, the fall of the credit, the credit), and eligibility is
-taken from the registered credit.
+``IDLE_SLOPE = idleSlope x 2.7778 ns`` and ``SEND_SLOPE = portTransmitRate x 0.8 ns`` (8 bits
+at 10 Gb/s), both in bits. The class is eligible while its credit is not negative. When
+both shapers name one class, shaper 0 governs and shaper 1 is ignored. The update is
+pipelined over three cycles (the transmit reports registered, the fall of the credit, the
+credit), and eligibility is taken from the registered credit.
 
 Timed apply
 -----------

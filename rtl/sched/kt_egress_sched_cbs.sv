@@ -158,7 +158,7 @@ module kt_egress_sched_cbs
         sending_q[index] <= sent_busy && (sent_class == active_q[index].class_index);
         open_q[index]    <= gates[active_q[index].class_index];
         backlog_q[index] <= queue_nonempty[active_q[index].class_index];
-        octets_q[index]  <= sent_octets;
+        octets_q[index]  <= (sent_class == active_q[index].class_index) ? sent_octets : '0;
       end
     end
   end
@@ -236,8 +236,6 @@ module kt_egress_sched_cbs
     sum_t idle_negated;  // -IDLE_SLOPE
     sum_t hi_less_idle;  // HI_CREDIT - IDLE_SLOPE
     sum_t lo_less_idle;  // LO_CREDIT - IDLE_SLOPE
-    logic zero_over;     // 0 > HI_CREDIT
-    logic zero_under;    // 0 < LO_CREDIT
     logic inverted;      // HI_CREDIT < LO_CREDIT
   } limits_t;
 
@@ -254,8 +252,6 @@ module kt_egress_sched_cbs
             sum_t'(shadow_q[index].idle_slope);
         limits_q[index].lo_less_idle <= sum_t'(shadow_q[index].lo_credit) -
             sum_t'(shadow_q[index].idle_slope);
-        limits_q[index].zero_over <= shadow_q[index].hi_credit < 0;
-        limits_q[index].zero_under <= shadow_q[index].lo_credit > 0;
         limits_q[index].inverted <= shadow_q[index].hi_credit < shadow_q[index].lo_credit;
       end
     end
@@ -265,8 +261,8 @@ module kt_egress_sched_cbs
   // because a ripple of the full width would not close the loop in one core cycle.
   // A subtraction is given as the inverted term, and its one as a bit of ones (each bit
   // adds one), so that no negation needs a carry chain of its own.
-  function automatic logic sum_negative(input sum_t first, input sum_t second, input sum_t third,
-                                        input logic [1:0] ones);
+  function automatic sum_t carry_save(input sum_t first, input sum_t second, input sum_t third,
+                                      input logic [1:0] ones);
     sum_t                    save;
     sum_t                    carry;
     logic [        HALF_W:0] low;
@@ -278,53 +274,71 @@ module kt_egress_sched_cbs
     low = {1'b0, save[HALF_W-1:0]} + {1'b0, carry[HALF_W-1:0]} + (HALF_W + 1)'(ones[1]);
     high = save[SUM_W-1:HALF_W] + carry[SUM_W-1:HALF_W];
     high_plus = save[SUM_W-1:HALF_W] + carry[SUM_W-1:HALF_W] + 1'b1;
-    return low[HALF_W] ? high_plus[SUM_W-HALF_W-1] : high[SUM_W-HALF_W-1];
+    return {low[HALF_W] ? high_plus : high, low[HALF_W-1:0]};
+  endfunction
+
+  function automatic logic sum_negative(input sum_t first, input sum_t second, input sum_t third,
+                                        input logic [1:0] ones);
+    sum_t total;
+    total = carry_save(first, second, third, ones);
+    return total[SUM_W-1];
   endfunction
 
   function automatic credit_t credit_sum(input credit_t first, input credit_t second,
-                                         input logic one);
-    logic [  CREDIT_W/2:0] low;
-    logic [CREDIT_W/2-1:0] high;
-    logic [CREDIT_W/2-1:0] high_plus;
-    low = {1'b0, first[CREDIT_W/2-1:0]} + {1'b0, second[CREDIT_W/2-1:0]} + (CREDIT_W / 2 + 1)'(one);
-    high = first[CREDIT_W-1:CREDIT_W/2] + second[CREDIT_W-1:CREDIT_W/2];
-    high_plus = first[CREDIT_W-1:CREDIT_W/2] + second[CREDIT_W-1:CREDIT_W/2] + 1'b1;
+                                         input credit_t third, input logic [1:0] ones);
+    credit_t                  save;
+    credit_t                  carry;
+    logic    [  CREDIT_W/2:0] low;
+    logic    [CREDIT_W/2-1:0] high;
+    logic    [CREDIT_W/2-1:0] high_plus;
+    save = first ^ second ^ third;
+    carry = ((first & second) | (first & third) | (second & third)) << 1;
+    carry[0] = ones[0];
+    low = {1'b0, save[CREDIT_W/2-1:0]} + {1'b0, carry[CREDIT_W/2-1:0]} +
+        (CREDIT_W / 2 + 1)'(ones[1]);
+    high = save[CREDIT_W-1:CREDIT_W/2] + carry[CREDIT_W-1:CREDIT_W/2];
+    high_plus = save[CREDIT_W-1:CREDIT_W/2] + carry[CREDIT_W-1:CREDIT_W/2] + 1'b1;
     return {low[CREDIT_W/2] ? high_plus : high, low[CREDIT_W/2-1:0]};
   endfunction
 
   // A candidate is kept to the credit's width, which is exact whenever it lies within the
-  // limits and is not taken otherwise.
+  // limits and is not taken otherwise. The octets of the class are taken off in every case,
+  // although the transmit MAC Merge reports them only while the class is busy.
   function automatic credit_t next_credit(
       input credit_t credit, input credit_t hi, input credit_t lo, input limits_t limits,
-      input logic sending, input logic open, input logic backlog, input logic [SUM_W-1:0] drop);
+      input logic sending, input logic open, input logic backlog, input logic [SUM_W-1:0] drop,
+      input credit_t drop_negated);
     sum_t    now;
     credit_t value;
     logic    over;
     logic    under;
     now = SUM_W'(credit);
-    if (sending) begin
-      value = credit_sum(credit, ~CREDIT_W'(drop), 1'b1);
+    if (sending || (open && (backlog || !sum_negative(limits.idle_negated, ~now, '0, 2'd1)))) begin
+      value = credit_sum(credit, CREDIT_W'(limits.idle), ~CREDIT_W'(drop), 2'd1);
+      over  = sum_negative(limits.hi_less_idle, ~now, sum_t'(drop), 2'd1);
+      under = sum_negative(now, ~sum_t'(drop), ~limits.lo_less_idle, 2'd3);
+    end else if (!open) begin
+      value = credit_sum(credit, ~CREDIT_W'(drop), '0, 2'd1);
       over  = sum_negative(SUM_W'(hi), ~now, sum_t'(drop), 2'd1);
       under = sum_negative(now, ~sum_t'(drop), ~SUM_W'(lo), 2'd3);
-    end else if (!open) begin
-      value = credit;
-      over  = sum_negative(SUM_W'(hi), ~now, '0, 2'd1);
-      under = sum_negative(now, ~SUM_W'(lo), '0, 2'd1);
-    end else if ((backlog || credit < 0) && (backlog || !sum_negative(
-            limits.idle_negated, ~now, '0, 2'd1
-        ))) begin
-      value = credit_sum(credit, CREDIT_W'(limits.idle), 1'b0);
-      over  = sum_negative(limits.hi_less_idle, ~now, '0, 2'd1);
-      under = sum_negative(now, ~limits.lo_less_idle, '0, 2'd1);
     end else begin
-      value = '0;
-      over  = limits.zero_over;
-      under = limits.zero_under;
+      value = drop_negated;
+      over  = sum_negative(SUM_W'(hi), sum_t'(drop), '0, 2'd0);
+      under = sum_negative(~sum_t'(drop), ~SUM_W'(lo), '0, 2'd3);
     end
     if (over) value = limits.inverted ? lo : hi;
     else if (under) value = lo;
     return value;
   endfunction
+
+  // The fall taken from 0 stays off the loop of the credit.
+  credit_t drop_negated[CBS_PER_PORT];
+
+  always_comb begin
+    for (int index = 0; index < CBS_PER_PORT; index++) begin
+      drop_negated[index] = credit_sum(~CREDIT_W'(drop_q[index]), '0, '0, 2'd1);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -344,7 +358,8 @@ module kt_egress_sched_cbs
               sending_2_q[index],
               open_2_q[index],
               backlog_2_q[index],
-              drop_q[index]
+              drop_q[index],
+              drop_negated[index]
           );
         end
       end

@@ -439,12 +439,13 @@ module kt_sched_tb #(
                                          bit open, bit backlog, longint drop);
     longint value;
     if (!settings.enable) return 0;
-    if (sending) value = credit - drop;
+    if (sending) value = credit + settings.idle;
     else if (!open) value = credit;
     else if (backlog || credit < 0) begin
       value = credit + settings.idle;
       if (!backlog && value > 0) value = 0;
     end else value = 0;
+    value -= drop;
     if (value > settings.hi) value = settings.hi;
     if (value < settings.lo) value = settings.lo;
     return value;
@@ -712,7 +713,8 @@ module kt_sched_tb #(
         sending_q[port][shaper] = sent_busy_bits[port] && sent_class_bits[port] == class_index;
         open_q[port][shaper] = gate_states[port][class_index];
         backlog_q[port][shaper] = sched.queue_nonempty[NUM_CLASSES*port+class_index];
-        octets_q[port][shaper] = sent_octet_bits[port];
+        octets_q[port][shaper] = sent_class_bits[port] == class_index ?
+            sent_octet_bits[port] : 0;
       end
     end
   endfunction

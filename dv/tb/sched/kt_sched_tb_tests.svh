@@ -97,9 +97,8 @@ endtask
 // port 0 names class 5 at half the rate and must be ignored. Port 1 shapes class 2 at
 // 0.5 Gb/s under random traffic on every class and a list that closes its gate.
 localparam longint IDLE_1G = 11378;  // 1 Gb/s x 2.7778 ns x 4096
-localparam longint SEND_1G = 29491;  // (8 - 0.8) x 4096
 localparam longint IDLE_500M = 5689;
-localparam longint SEND_500M = 31130;  // (8 - 0.4) x 4096
+localparam longint SEND_PORT = 32768;  // 10 Gb/s x 0.8 ns x 4096
 
 task automatic read_credit(int port, int shaper);
   logic [31:0] value;
@@ -113,13 +112,13 @@ task automatic test_shaper();
   shaper_t settings;
   entry_t  list_1[$];
   set_marking(1, 8'h00);
-  settings = '{enable: 1, class_index: 5, idle: IDLE_1G, send: SEND_1G, hi: 12_000 * 4096,
+  settings = '{enable: 1, class_index: 5, idle: IDLE_1G, send: SEND_PORT, hi: 12_000 * 4096,
                lo: -12_000 * 4096};
   program_shaper(0, 0, settings);
-  settings = '{enable: 1, class_index: 5, idle: IDLE_500M, send: SEND_500M, hi: 2_000 * 4096,
+  settings = '{enable: 1, class_index: 5, idle: IDLE_500M, send: SEND_PORT, hi: 2_000 * 4096,
                lo: -2_000 * 4096};
   program_shaper(0, 1, settings);
-  settings = '{enable: 1, class_index: 2, idle: IDLE_500M, send: SEND_500M, hi: 4_000 * 4096,
+  settings = '{enable: 1, class_index: 2, idle: IDLE_500M, send: SEND_PORT, hi: 4_000 * 4096,
                lo: -20_000 * 4096};
   program_shaper(1, 0, settings);
   apply_pulse();
