@@ -11,29 +11,28 @@ uint32_t cbs_idle_slope(double rate_bps, double core_period_ns) {
   return static_cast<uint32_t>(std::llround(rate_bps * core_period_ns * 1e-9 * CBS_ONE_BIT));
 }
 
-uint32_t cbs_send_slope(double rate_bps, double octet_ns) {
-  return static_cast<uint32_t>(std::llround((8.0 - rate_bps * octet_ns * 1e-9) * CBS_ONE_BIT));
+uint32_t cbs_send_slope(double port_rate_bps, double octet_ns) {
+  return static_cast<uint32_t>(std::llround(port_rate_bps * octet_ns * 1e-9 * CBS_ONE_BIT));
 }
 
 int32_t cbs_bits(double bits) { return static_cast<int32_t>(std::llround(bits * CBS_ONE_BIT)); }
 
 // Over a stretch with the class always waiting, the credit rises by idle_slope in every
-// cycle that does not send it and falls by send_slope for every octet sent. Rise and fall
+// cycle, sending or not, and falls by send_slope for every octet sent. Rise and fall
 // balance up to the change of credit, so the octets sent in time T are
-// (idle_slope T / period - change) / (send_slope + idle_slope octet / period).
+// (idle_slope T / period - change) / send_slope.
 double cbs_share(const CbsSettings& settings, double core_period_ns, double octet_ns) {
   double rise = static_cast<double>(settings.idle_slope) * octet_ns / core_period_ns;
   double fall = static_cast<double>(settings.send_slope);
-  if (rise + fall <= 0) return 0;
-  return rise / (rise + fall);
+  if (fall <= 0) return 0;
+  return std::min(rise / fall, 1.0);
 }
 
-double cbs_octet_bound(const CbsSettings& settings, double core_period_ns, double octet_ns) {
-  double rise = static_cast<double>(settings.idle_slope) * octet_ns / core_period_ns;
+double cbs_octet_bound(const CbsSettings& settings, double, double) {
   double fall = static_cast<double>(settings.send_slope);
   double range = static_cast<double>(settings.hi_credit) - static_cast<double>(settings.lo_credit);
-  if (rise + fall <= 0) return 0;
-  return range / (rise + fall);
+  if (fall <= 0) return 0;
+  return range / fall;
 }
 
 // CREDIT
@@ -50,22 +49,27 @@ void CbsModel::clear_extremes() {
   highest_ = credit_;
 }
 
-void CbsModel::step(bool sending, unsigned octets, bool queue_nonempty, bool gate_open) {
+void CbsModel::step(bool in_progress, unsigned octets, bool queue_nonempty, bool gate_open) {
   ++cycles_;
   if (!settings_.enable) {
     credit_ = 0;
     return;
   }
 
-  // Rules in order, the credit held while the gate is closed
-  if (sending) {
-    credit_ -= static_cast<int64_t>(settings_.send_slope) * octets;
+  // Rise or reset, from the credit before this cycle
+  int64_t next = credit_;
+  if (in_progress) {
+    next += settings_.idle_slope;
   } else if (gate_open && (queue_nonempty || credit_ < 0)) {
-    credit_ += settings_.idle_slope;
-    if (!queue_nonempty) credit_ = std::min<int64_t>(credit_, 0);
+    next += settings_.idle_slope;
+    if (!queue_nonempty) next = std::min<int64_t>(next, 0);
   } else if (gate_open) {
-    credit_ = std::min<int64_t>(credit_, 0);
+    next = std::min<int64_t>(next, 0);
   }
+
+  // Octets sent, whatever the gate
+  next -= static_cast<int64_t>(settings_.send_slope) * octets;
+  credit_ = next;
 
   // Limits
   credit_ = std::min<int64_t>(credit_, settings_.hi_credit);

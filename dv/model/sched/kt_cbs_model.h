@@ -7,6 +7,7 @@ namespace kt {
 constexpr unsigned CBS_FRACTION_BITS = 12;
 constexpr int64_t CBS_ONE_BIT = int64_t{1} << CBS_FRACTION_BITS;
 constexpr unsigned CBS_WIRE_OVERHEAD = 24;  // preamble and SMD 8, FCS 4, IPG 12
+constexpr double CBS_PORT_RATE_BPS = 10e9;
 
 // Register values of one shaper, credits and slopes in bits with 12 fraction bits
 struct CbsSettings {
@@ -19,9 +20,10 @@ struct CbsSettings {
 };
 
 // SETTINGS FROM A RATE
-// Rounded to the nearest register step, for a rate in bits per second
+// Rounded to the nearest register step, for rates in bits per second. The send slope is the
+// whole port rate per octet, because the idle slope keeps rising while the class sends.
 uint32_t cbs_idle_slope(double rate_bps, double core_period_ns);
-uint32_t cbs_send_slope(double rate_bps, double octet_ns);
+uint32_t cbs_send_slope(double port_rate_bps, double octet_ns);
 int32_t cbs_bits(double bits);
 
 // Share of the wire's octets that a class with a frame always waiting and its gate open
@@ -41,9 +43,10 @@ class CbsModel {
   void configure(const CbsSettings& settings);
   const CbsSettings& settings() const { return settings_; }
 
-  // One core cycle. sending: an mPacket of the class is in progress, octets of it sent in
-  // this cycle; queue_nonempty: the class's queue holds a frame not yet started.
-  void step(bool sending, unsigned octets, bool queue_nonempty, bool gate_open);
+  // One core cycle. in_progress: an mPacket of the class is in progress; octets: octets of
+  // the class sent in this cycle; queue_nonempty: the class's queue holds a frame not yet
+  // started.
+  void step(bool in_progress, unsigned octets, bool queue_nonempty, bool gate_open);
 
   // Cycles with nothing of the class sent, exactly as that many calls of step
   void idle(uint64_t cycles, bool queue_nonempty, bool gate_open);

@@ -30,8 +30,9 @@ constexpr unsigned EGRESS = 0;
 // with the frame's overhead.
 constexpr unsigned PICK_AHEAD_OCTETS = (2 + 4) * 64 + CBS_WIRE_OVERHEAD;
 
-// Core cycles by which the credit of the design runs ahead of the pins: TX_LEAD_NS and the
-// two pipeline stages of the credit update and the register read.
+// Core cycles by which the credit of the design runs ahead of the model fed from the pins.
+// The design counts octets and in-progress cycles at the transmit MAC Merge, up to
+// TX_LEAD_NS (112 ns) before the pins, then adds its three update stages and the read.
 constexpr uint64_t CREDIT_LEAD_CYCLES = 112 * 1000 / CORE_PERIOD_PS + 1 + 6;
 
 uint32_t sched(uint32_t offset) { return KT_WINDOW_SCHED + offset; }
@@ -161,7 +162,7 @@ CbsSettings rate_settings(unsigned tclass, double rate_bps, double hi_bits, doub
   settings.enable = true;
   settings.tclass = tclass;
   settings.idle_slope = cbs_idle_slope(rate_bps, CORE_PERIOD_NS);
-  settings.send_slope = cbs_send_slope(rate_bps, OCTET_NS);
+  settings.send_slope = cbs_send_slope(CBS_PORT_RATE_BPS, OCTET_NS);
   settings.hi_credit = cbs_bits(hi_bits);
   settings.lo_credit = cbs_bits(lo_bits);
   return settings;
@@ -469,9 +470,17 @@ bool test_shaper_rv2_5(Harness& h) {
   regs::apply(h);
   uint64_t apply_edge = h.core_cycles();
 
-  // Hand-worked: 1,020 octets on the wire at 7.2 bits each, then 1 bit a nanosecond
+  // Hand-worked: 1,020 octets on the wire at 8 bits each less 1 bit a nanosecond over the
+  // 816 ns they take, so 7,344 bits, then 1 bit a nanosecond
   CbsModel worked(settings);
-  worked.step(true, stored + CBS_WIRE_OVERHEAD, false, true);
+  const unsigned wire = stored + CBS_WIRE_OVERHEAD;
+  unsigned sent = 0;
+  for (uint64_t cycle = 1; sent < wire; ++cycle) {
+    unsigned upto = static_cast<unsigned>(
+        std::min<uint64_t>(wire, (cycle * CORE_PERIOD_PS + OCTET_PS - 1) / OCTET_PS));
+    worked.step(true, upto - sent, false, true);
+    sent = upto;
+  }
   double spent = worked.credit_bits();
   uint64_t cycles = 0;
   while (worked.credit() < 0) {
@@ -480,7 +489,7 @@ bool test_shaper_rv2_5(Harness& h) {
   }
   std::printf("shaper rv2_5: a frame spends %.1f bits, back to 0 after %.2f us\n", -spent,
               static_cast<double>(cycles) * CORE_PERIOD_NS / 1000);
-  if (std::fabs(spent + 7344.0) > 1.0 || cycles * CORE_PERIOD_NS > spacing_ns) {
+  if (std::fabs(spent + 7344.0) > 4.0 || cycles * CORE_PERIOD_NS > spacing_ns) {
     h.error("the model's credit does not follow the hand-worked case");
   }
 
@@ -534,7 +543,7 @@ bool test_shaper_rv2_5(Harness& h) {
   }
   if (seen != frames) h.error("not every shaped frame left");
 
-  // CREDIT against the model, which the design leads by up to the pins lead. The model's
+  // CREDIT against the model, which the design leads by up to CREDIT_LEAD_CYCLES. The model's
   // queue holds a frame from its last octet at the receive pins to its /S/ at the transmit
   // pins, longer than the design's, so its credit may be higher by the rise over that wait.
   double worst_bits = 0;
