@@ -21,3 +21,4 @@ draw time 4 test-time "rtl/time/kt_time.sv rtl/time/kt_time_clock.sv rtl/time/kt
 draw time_local 2 test-time_local "rtl/time/kt_time_local.sv"
 draw sched_gcl 4 test-sched_gcl "rtl/sched/kt_egress_sched_clock.sv rtl/sched/kt_egress_sched_gcl.sv rtl/sched/kt_egress_sched_lookahead.sv rtl/sched/kt_egress_sched_walker.sv"
 draw bm_commit 2 test-bm "rtl/bm/kt_bm_eg_reader.sv"
+draw sched_r2 2 test-sched "rtl/sched/kt_egress_sched_fit.sv rtl/sched/kt_egress_sched_cbs.sv"
