@@ -341,7 +341,8 @@ The scheduler issues at most one pick per cycle over the whole switch, in two st
      - Work
    * - A
      - For each stream that wants a frame and has room in its frames-out list, the highest
-       eligible class, registered.
+       eligible class, registered. The stream waits instead when a higher class is held
+       back by the refill after a start.
    * - B
      - One stream among the candidates, express streams first and round robin within the
        express group and within the rest, registered as ``deq_valid``, ``deq_stream`` and
@@ -362,6 +363,17 @@ start in the present cycle needs no hold-back, because the buffer manager keeps
 ``stream_want`` of the started stream low in that cycle and the frames-out list of that
 stream keeps the other stream off the class. Stage B also holds back a candidate whose gate
 has closed since stage A.
+
+A started queue refills its head in the next cycle and shows ``queue_nonempty`` low for
+that cycle. A one- or two-cell frame can make its stream want the next pick in that same
+cycle, and stage A would then see only the lower classes. Stage A therefore ranks a queue
+whose frame started in the cycle before as if it were non-empty, provided it is otherwise
+eligible for the stream (marking, the other stream's frames out, gate, fit and shaper). If
+such a queue is the highest, the stream takes no candidate in that cycle and takes the
+queue's next head in the cycle after. This costs no line rate, because the queue could not
+be picked from the refill cycle in any case. The rule checked is that no stream is given a
+lower class while a higher class of that stream was held back only by such a refill and
+holds a frame once the refill is done.
 
 Marking changes
 ---------------

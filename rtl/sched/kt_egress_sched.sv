@@ -249,6 +249,27 @@ module kt_egress_sched #(
     end
   end
 
+  // REFILLING QUEUES
+  // A queue shows queue_nonempty low in the cycle after a start while its head refills, and
+  // a short frame lets its stream want the next pick in that very cycle. Such a queue still
+  // ranks in stage A, and the stream waits rather than take a lower class.
+  logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] refilling;
+
+  always_comb begin
+    for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+      for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+        if (stream == CPU_STREAM) begin
+          refilling[stream][class_index] = started_q[0][NUM_PORTS][class_index];
+        end else begin
+          refilling[stream][class_index] =
+              started_q[0][stream/2][class_index] &&
+              (preemptable[stream/2][class_index] == ((stream & 1) == 1)) &&
+              !stream_pending[stream^1][class_index] && pick_ok[stream/2][class_index];
+        end
+      end
+    end
+  end
+
   // STAGE A: HIGHEST ELIGIBLE CLASS PER STREAM
   logic    [NUM_STREAMS-1:0] cand_valid;
   tclass_t                   cand_class                                      [NUM_STREAMS];
@@ -258,13 +279,14 @@ module kt_egress_sched #(
 
   always_comb begin
     for (int stream = 0; stream < NUM_STREAMS; stream++) begin
-      cand_valid[stream] = sched.stream_want[stream] && !stream_full[stream] && (|eligible[stream]);
       cand_class[stream] = '0;
       for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-        if (eligible[stream][class_index]) begin
+        if (eligible[stream][class_index] || refilling[stream][class_index]) begin
           cand_class[stream] = CLASS_W'(class_index);
         end
       end
+      cand_valid[stream] = sched.stream_want[stream] && !stream_full[stream] &&
+          eligible[stream][cand_class[stream]];
     end
   end
 

@@ -2,20 +2,24 @@
 module kt_egress_sched_chk #(
     parameter int unsigned NUM_PORTS = 6
 ) (
-    input logic                                         clk,
-    input logic                                         rst_n,
-    input logic                                         deq_valid,
-    input logic [                    kt_pkg::CTX_W-1:0] deq_stream,
-    input logic [                  kt_pkg::QUEUE_W-1:0] deq_queue,
-    input logic [                        2*NUM_PORTS:0] stream_want,
-    input logic [kt_pkg::NUM_CLASSES*(NUM_PORTS+1)-1:0] queue_nonempty,
-    input logic [                        2*NUM_PORTS:0] frame_done,
-    input logic [                        2*NUM_PORTS:0] frame_refused,
-    input logic [    NUM_PORTS*kt_pkg::NUM_CLASSES-1:0] gate_states,
-    input logic [                        NUM_PORTS-1:0] port_up,
-    input logic                                         reg_req,
-    input logic                                         reg_ack,
-    input logic                                         reg_err
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input logic                                           deq_valid,
+    input logic [                      kt_pkg::CTX_W-1:0] deq_stream,
+    input logic [                    kt_pkg::QUEUE_W-1:0] deq_queue,
+    input logic [                          2*NUM_PORTS:0] stream_want,
+    input logic [  kt_pkg::NUM_CLASSES*(NUM_PORTS+1)-1:0] queue_nonempty,
+    input logic [                          2*NUM_PORTS:0] frame_start,
+    input logic [                          2*NUM_PORTS:0] frame_done,
+    input logic [                          2*NUM_PORTS:0] frame_refused,
+    input logic [      NUM_PORTS*kt_pkg::NUM_CLASSES-1:0] gate_states,
+    input logic [                          NUM_PORTS-1:0] port_up,
+    input logic [      NUM_PORTS*kt_pkg::NUM_CLASSES-1:0] preemptable,
+    input logic [      NUM_PORTS*kt_pkg::NUM_CLASSES-1:0] pick_ok,
+    input logic [(2*NUM_PORTS+1)*kt_pkg::NUM_CLASSES-1:0] stream_pending,
+    input logic                                           reg_req,
+    input logic                                           reg_ack,
+    input logic                                           reg_err
 );
 
   localparam int unsigned NUM_STREAMS = 2 * NUM_PORTS + 1;
@@ -95,6 +99,85 @@ module kt_egress_sched_chk #(
     end
   end
 
+  // HIGHER CLASS BEHIND A START
+  // A queue whose frame started in the cycle before refills its head and shows empty for that
+  // cycle. If it is open to the stream and holds a frame in the next cycle, a pick made from
+  // that cycle must not take a lower class of the stream. Picks leave two cycles later.
+  localparam int unsigned NUM_CLASSES = kt_pkg::NUM_CLASSES;
+
+  logic        [NUM_STREAMS-1:0]                  picked_q;
+  int unsigned                                    picked_class_q    [NUM_STREAMS];
+  logic        [    NUM_PORTS:0][NUM_CLASSES-1:0] start_seen_q;
+  logic        [NUM_STREAMS-1:0][NUM_CLASSES-1:0] behind_start;
+  logic        [NUM_STREAMS-1:0][NUM_CLASSES-1:0] behind_start_q;
+  logic        [NUM_STREAMS-1:0][NUM_CLASSES-1:0] higher_waiting;
+  logic        [NUM_STREAMS-1:0][NUM_CLASSES-1:0] higher_waiting_q;
+  logic                                           deq_below_waiting;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      picked_q     <= '0;
+      start_seen_q <= '0;
+    end else begin
+      start_seen_q <= '0;
+      for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+        if (frame_start[stream] && picked_q[stream]) begin
+          start_seen_q[stream/2][picked_class_q[stream]] <= 1'b1;
+        end
+        if (deq_valid && (int'(deq_stream) == stream)) begin
+          picked_q[stream]       <= 1'b1;
+          picked_class_q[stream] <= int'(deq_queue[2:0]);
+        end else if (frame_start[stream] || frame_refused[stream]) begin
+          picked_q[stream] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+      for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+        if (stream == 2 * NUM_PORTS) begin
+          behind_start[stream][class_index] = start_seen_q[NUM_PORTS][class_index];
+        end else begin
+          behind_start[stream][class_index] =
+              start_seen_q[stream/2][class_index] &&
+              (preemptable[NUM_CLASSES*(stream/2)+class_index] == stream[0]) &&
+              !stream_pending[NUM_CLASSES*(stream^1)+class_index] &&
+              pick_ok[NUM_CLASSES*(stream/2)+class_index];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      behind_start_q   <= '0;
+      higher_waiting_q <= '0;
+    end else begin
+      behind_start_q   <= behind_start;
+      higher_waiting_q <= higher_waiting;
+    end
+  end
+
+  always_comb begin
+    for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+      for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+        higher_waiting[stream][class_index] = behind_start_q[stream][class_index] &&
+            queue_nonempty[NUM_CLASSES*(stream/2)+class_index];
+      end
+    end
+    deq_below_waiting = 1'b0;
+    for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+      for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+        if (deq_valid && (int'(deq_stream) == stream) && (class_index > int'(deq_queue[2:0])) &&
+            higher_waiting_q[stream][class_index]) begin
+          deq_below_waiting = 1'b1;
+        end
+      end
+    end
+  end
+
   // REGISTER ANSWERS
   // A port block answers up to eight cycles after the request, so an answer is checked
   // against a request still open.
@@ -135,6 +218,15 @@ module kt_egress_sched_chk #(
         deq_stream
     );
 
+  a_no_lower_behind_start :
+  assert property (@(posedge clk) disable iff (!rst_n) deq_valid |-> !deq_below_waiting)
+  else
+    $error(
+        "stream %0d took queue %0d while a higher class of it was refilling after a start",
+        deq_stream,
+        deq_queue
+    );
+
   for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_done
     a_done_expected :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -166,10 +258,14 @@ bind kt_egress_sched kt_egress_sched_chk #(
     .deq_queue     (sched.deq_queue),
     .stream_want   (sched.stream_want),
     .queue_nonempty(sched.queue_nonempty),
+    .frame_start   (sched.frame_start),
     .frame_done    (sched.frame_done),
     .frame_refused (sched.frame_refused),
     .gate_states   (gate_states),
     .port_up       (port_up),
+    .preemptable   (preemptable),
+    .pick_ok       (pick_ok),
+    .stream_pending(stream_pending),
     .reg_req       (regs.req),
     .reg_ack       (regs.ack),
     .reg_err       (regs.err)
