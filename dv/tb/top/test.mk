@@ -31,8 +31,7 @@ TOP_TESTS := registers line_rate line_rate_preempt reassembly latency preempt_ed
 # run, and their failure is reported without failing the target.
 # shaper_rates: the credit of a shaped class gains on the model by about 25 bits a
 # microsecond, so some of its frames start with the model's credit below what a pick allows
-# strict_two_classes: a class-1 frame still leaves between every two class-3 frames (RV2-3)
-TOP_KNOWN_FAIL := shaper_rates strict_two_classes
+TOP_KNOWN_FAIL := shaper_rates
 
 # More start states: every flop starts at random values drawn from the seed
 TOP_START_SEEDS := 2 3 4 5 6
