@@ -29,9 +29,7 @@ TOP_TESTS := registers line_rate line_rate_preempt reassembly latency preempt_ed
 
 # Tests that fail on the current design, listed in the README's known issues. They still
 # run, and their failure is reported without failing the target.
-# shaper_rates: the credit of a shaped class gains on the model by about 25 bits a
-# microsecond, so some of its frames start with the model's credit below what a pick allows
-TOP_KNOWN_FAIL := shaper_rates
+TOP_KNOWN_FAIL :=
 
 # More start states: every flop starts at random values drawn from the seed
 TOP_START_SEEDS := 2 3 4 5 6
