@@ -16,7 +16,8 @@ arrow of a non-blocking assignment. Each unit's share is half in control logic a
 in the datapath, 15 rows of each in all. A row leaves the table only if it does not build
 or its line is gone, and later draws only add rows. The time unit came after the first
 draw, and later draws (the last lines of ``draw.sh``) added four rows for the clock and
-two for the local time of the XGMII domains. Before that
+two for the local time of the XGMII domains. The gate control lists, commit at start and
+the fit checks and shapers of release 2 added eight more (rows 37 to 44). Before that
 draw the script learned to skip the arrow of a non-blocking assignment behind an ``if``
 or ``else`` on the same line, which it had taken for a comparison.
 
@@ -65,6 +66,15 @@ may be waived, each with its reason in the ``waiver`` column.
    * - ``kt_time_local``
      - 35, 36
      - ``test-time_local``
+   * - gate control lists (``kt_egress_sched_gcl`` and its clock, lookahead and walker)
+     - 37 to 40
+     - ``test-sched_gcl``
+   * - commit at start in the egress reader (``kt_bm_eg_reader``)
+     - 41, 42
+     - ``test-bm``
+   * - fit checks and shapers (``kt_egress_sched_fit``, ``kt_egress_sched_cbs``)
+     - 43, 44
+     - ``test-sched``
 
 Outcomes
 --------
@@ -82,6 +92,11 @@ In the last CI run (``make mutants``) every row's test caught its fault except t
      - The counter base 0x100 shifted right by 3 is 32, a multiple of the 32 counter slots,
        so adding or subtracting it gives the same 5-bit index.
        ``dv/mutants/equiv/port_counter_index.eqy`` proves it with eqy.
+   * - 43 (fit checks)
+     - proved equivalent
+     - The extra pass of the class loop writes bit 8 of an 8-bit result, which does not
+       exist, so nothing changes. ``dv/mutants/equiv/fit_class_loop.eqy`` proves it with eqy
+       on the loop with the fit function replaced by an opaque function of the same inputs.
    * - 19 (``kt_bm``)
      - waived
      - Only the first grant after reset changes, and every grant stays legal.
