@@ -197,7 +197,10 @@ The smallest safe guard band is therefore::
     GUARD_BAND_MIN = 5.6 + 112 + (132 + 64 x addFragSize) x 0.8 ns
                    = 223.2 ns + 51.2 ns x addFragSize
 
-which is 224, 275, 326 and 378 ns rounded up for ``addFragSize`` 0 to 3. The reset value
+which is 224, 275, 326 and 377 ns rounded up for ``addFragSize`` 0 to 3. HOLD rises at the
+first edge at which ``H`` is reached, up to one core cycle after ``H``. The formula leaves
+that cycle out, because ``TX_LEAD_NS`` exceeds the worst lead worked out from the transmit
+MAC Merge (85.6 ns, ``doc/tx_mm.rst``) by far more. The reset value
 of ``GUARD_BAND`` is 384 ns, safe for every ``addFragSize``. With preemption not active,
 HOLD has no effect on the port and the fit checks below keep preemptable frames out of
 the window instead.

@@ -221,7 +221,8 @@ cycle after the write.
 ``GUARD_BAND`` (0x1020 + 0x100 * p)
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Guard band of the port in nanoseconds, bits 11:0, reset 384. Shadowed. Its smallest safe
+Guard band of the port in nanoseconds, bits 11:0, reset 384. Shadowed: writes and reads
+reach the shadow copy, which is used from the next apply pulse. Its smallest safe
 value is given in ``doc/sched.rst``.
 
 ``ENTRY_INDEX`` (0x1024 + 0x100 * p)
