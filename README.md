@@ -5,10 +5,10 @@ zonal gateway of a vehicle. It is a store-and-forward switch with a 1 MiB shared
 every port has an IEEE 802.3br MAC Merge sublayer, so an express frame can cut a preemptable
 frame on the wire and the receiver reassembles it.
 
-This tree holds release 1.0, the whole switch end to end at full size with strict-priority
-egress, and the time unit of release 2 (PTP clock, frame stamps at the SMD, two-step
-FIFO, pps). Gate control lists, guard-band HOLD, length-aware gating and shapers (the rest
-of release 2), and stream policing, FRER and the power work (release 3) are not built yet.
+This tree holds release 2: release 1.0 (the whole switch end to end at full size) with the
+time unit (PTP clock, frame stamps at the SMD, two-step FIFO, pps), gate control lists,
+guard-band HOLD, length-aware gating with commit at start and credit-based shapers.
+Stream policing, FRER and the power work (release 3) are not built yet.
 
 ```
 XGMII rx -> FIFO -> kt_rx_mm -> runt filter -+-> express words --+-> kt_bm cell writers -> data RAM (4 banks)
@@ -17,9 +17,9 @@ XGMII rx -> FIFO -> kt_rx_mm -> runt filter -+-> express words --+-> kt_bm cell 
                                                      v                    v                    v
                                                kt_classifier <-> kt_fdb  enqueue <- decision  readers -> kt_tx_mm -> FIFO -> XGMII tx
                                                      |____________________^                    ^     (local time, two-step stamps)
-                                                                           kt_egress_sched ----+ (dequeue, HOLD)
+                                                    gate lists, shapers -> kt_egress_sched ----+ (pick, start permit, HOLD)
 AXI4-Lite -> kt_host -> register bus to every unit;  AXI4-Stream <-> kt_host <-> CPU context and stream
-kt_time: PTP clock -> time bus and marks to every MAC Merge unit; two-step FIFO <- kt_tx_mm; pps
+kt_time: PTP clock -> time bus to the scheduler and host, marks to every MAC Merge unit; two-step FIFO <- kt_tx_mm; pps
 ```
 
 ## Features
@@ -43,7 +43,20 @@ kt_time: PTP clock -> time bus and marks to every MAC Merge unit; two-step FIFO 
   with per-port and per-class admission, multicast by reference count and express and
   pMAC writers of one port working at once. Each frame keeps a 64-bit meta word (its
   receive stamp, or the CPU's control beat) beside its first cell.
-- Strict-priority egress with eight queues per port, each marked express or preemptable.
+- Egress with eight queues per port, each marked express or preemptable, served by strict
+  priority among open gates, frames that fit and shapers that allow them
+  (`doc/sched.rst`).
+- A gate control list per port in two banks of 256 entries (16 to 256), switched over
+  exactly at a base time, with entry times kept exact in whole nanoseconds of PTP time
+  and a lookahead that reads across an armed switchover. HOLD rises a guard band before
+  each express window, and the smallest safe guard band is specified for every
+  addFragSize.
+- Length-aware gating judged at the pins, at the pick and again when the frame is about to
+  start. A frame leaves its queue only when it starts, so a frame that no longer fits is
+  refused and stays queued, and a lower class never slips in between the frames of a
+  backlogged higher class.
+- Two credit-based shapers per port after IEEE 802.1Q, and shadowed settings that apply
+  on a command or at a programmed PTP time.
 - Time unit (`doc/time.rst`): PTP clock with a fractional-nanosecond increment, rate
   change and step at a stated cycle and atomic reads, a local time in every XGMII domain
   locked to it by a tracking loop (`doc/time_local.rst`), receive stamps at the SMD to the
@@ -108,9 +121,11 @@ make lint test elab formal mutants coverage
   cells, 8 ports).
 - `test`: the self-checking unit testbenches (`kt_rx_mm`, `kt_tx_mm`, `kt_fdb`, `kt_bm`
   with the scheduler, `kt_classifier` with the database, `kt_host`, `kt_time`,
-  `kt_time_local`), the package code-distance test, the own tests of the MAC Merge and PTP
-  models, the RAM wrappers in both their array and macro forms, and the top-level tests
-  with six link partners built from the C++ reference model, the time tests among them.
+  `kt_time_local`, the scheduler and its gate lists), the package code-distance test, the
+  own tests of the MAC Merge, PTP and gate list models, the RAM wrappers in both their
+  array and macro forms, and the top-level tests with six link partners built from the C++
+  reference model, the time, gate and shaper tests among them, and a 2-port build with
+  16-entry gate lists.
   Assertions are on in every run.
 - `elab`: synthesis lint of the whole design for latches, loops, and undriven or multiply
   driven nets.
@@ -118,7 +133,7 @@ make lint test elab formal mutants coverage
   counts, the marking-change rule, the classifier's decision order and the clock-crossing
   FIFO, and a seeded simulation of each proof harness with the same assertions
   (`doc/formal.rst`).
-- `mutants`: the 36 drawn one-line faults, each run against its test (`doc/mutants.rst`).
+- `mutants`: the 44 drawn one-line faults, each run against its test (`doc/mutants.rst`).
 - `coverage`: line and branch coverage of the unit and top-level runs, and the cover points
   of the test plan (`doc/coverage.rst`).
 
@@ -128,8 +143,9 @@ per target and per mutant and closes with the count of those passed and failed. 
 CI, `make model` runs the Murphi models of the MAC Merge protocol and of the FIFO reset
 handshake, `make synth` synthesizes the full-size design, `make pnr` lays out each unit
 (`doc/layout.rst`), `make gls` runs the gate-level checks of the smallest builds,
-`make test-top-full` sweeps every frame size and `make test-time_local-sweep` sweeps the
-local time over clock offsets and phases. The flow tools and the commands that call
+`make test-top-full` sweeps every frame size, `make test-top-gcl-sweep` runs gate lists of
+16, 64 and 256 entries, and `make test-time_local-sweep` and `make test-time_local-wide`
+sweep the local time over clock offsets and phases. The flow tools and the commands that call
 them are described in `tools/README.rst`.
 
 CI installs zlib, scapy, tshark and rumur from Debian's packages.
@@ -139,12 +155,34 @@ CI installs zlib, scapy, tshark and rumur from Debian's packages.
 Each line is a missed target, a feature not yet built, a check not yet met or a weakness
 found by a test, a proof or a reading of the design.
 
-- Release 2 is not finished: gate control lists, guard-band HOLD, length-aware gating with
-  commit at start and credit-based shapers are not built, so the gate target (gate
-  changes and HOLD within one core cycle of schedule, no preemptable octet in an express
-  window) is not measured. The rules for the second review's cases on gating (R2-2, R2-3
-  in `doc/design_review.rst`) are written in `doc/sched.rst`. Release 3 (streams with
-  gates and meters, FRER, the power work) is not started.
+- Release 3 (streams with gates and meters, FRER, the power work) is not started.
+- Commit at start is checked in simulation only (`make test-bm` refuse_random,
+  refuse_link_down, `make test-top`). The queue and reference count proofs are unchanged
+  and do not cover refusals, and the readers, the pops at start and the frees of fetched
+  cells have no proof. A refused frame is fetched again (up to four cells per refusal),
+  and those reads take slots from the cell writes, so very frequent refusals under heavy
+  ingress could truncate frames. If all 13 streams start in one cycle, the last pop waits
+  12 cycles, so the start-to-next-cells loop (13 cycles measured for 64-octet frames) could
+  pass its 24-cycle budget in that case.
+- The start permit also asks for the shaper's credit, so a backlogged shaped class whose
+  credit is negative when its next frame is about to start has that frame refused and
+  fetched again once per frame.
+- Gate lists (`doc/sched.rst`): the scheduled HOLD rises on time only when the window's
+  SET_AND_HOLD entry is buffered three cycles before ``H`` (fewer than seven entries
+  between ``H`` and the window). A third entry within one core cycle takes effect one edge
+  late, HOLD can stay high one cycle after a one-cycle window, and a list whose intervals
+  are all zero never switches over. A step of the PTP time stops the lists, and software
+  arms them again. The unit testbench of the gate lists and its model were written
+  together from the specification. The top-level gate tests and their model were written
+  apart from the RTL.
+- The timed apply predicts the PTP time five increments ahead, so a step back within five
+  core cycles before an armed time can fire it early, and a step past the time fires it
+  five cycles after the step (`doc/host.rst`).
+- The transmit MAC Merge's wait figures are checked against the pins with at least 28.6 ns
+  of slack (`make test-tx_mm`). The measured lead (76.7 ns) stays well under
+  `TX_LEAD_NS` (112 ns), so a figure short by fewer than about 35 octets would pass.
+- The four runs of the gate target take about 16 CPU-minutes each and run in `test-top`
+  only, not under coverage (`dv/coverage/coverage.mk`).
 - Layout (`make pnr`, `doc/layout.rst`) is done unit by unit, with each port between units
   given half the core period. Three blocks of the buffer manager miss after two attempts
   each. The cell RAM's global routing does not finish, because a bank's read and write
@@ -161,14 +199,13 @@ found by a test, a proof or a reading of the design.
   the time unit (31 ps) and the database (60 ps) keep less than the 150 ps that we hold back
   for layout, and a cell writer's free path had 125 ps in the run before. A
   unit's worst slack moves by up to about 380 ps from run to run.
-- After a step of the PTP clock, a local time whose XGMII clock is 100 ppm slow (about
-  20 ppm from the PTP rate of the testbench's core clock) locks again only after 50 to
-  64 us, against 40 us. `time_rx_stamps` of `make test-top` fails on this and is listed as
-  a known failure. Its stamps stay within 0.5 ns. Near that clock ratio the fixed mark
-  period of 97 core cycles lets the loop's catch phase repeat every ten marks, and in
-  `make test-time_local-sweep` (outside CI) the local time error reaches 0.63 ns in 9 of
-  80 runs, also listed as known failures. Marks at a varying period would remove this.
-- A domain learns of a step only from its next time mark, so stamps taken up to 97 core
+- The local time's error has the least margin where the marks' catch phase repeats every
+  18 to 20 marks (XGMII offsets of -116, -18.3 and +69.6 ppm against a 360 MHz core
+  clock). In `make test-time_local-wide` (outside CI, clocks up to 200 ppm apart) one run
+  of 405 reaches 0.417 ns at -115 ppm, against 0.4 ns, and is listed as a known failure.
+  Within 100 ppm (`make test-time_local-sweep`) and in `make test-top` every run meets
+  0.4 ns and 40 us. Marks at a pseudo-random period were tried and were worse.
+- A domain learns of a step only from its next time mark, so stamps taken up to 69 core
   cycles after a step carry the old time without the UNCERTAIN flag (`doc/time.rst`). A
   step below the 8 ns capture limit does not unlock a domain.
 - A frame flagged for two-step that finds the transmit tag queue of its port full (four
