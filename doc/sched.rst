@@ -473,7 +473,7 @@ A cycle model in the testbench checks, in every cycle:
    * - ``gates``
      - Lists with express windows on both ports, preemption active on one, random traffic,
        the reported wait zero in some periods
-     - 3,298,666 checks, 566 starts, 36 refusals each picked again, no error
+     - 3,298,676 checks, 566 starts, 38 refusals each picked again, no error
    * - ``refuse``
      - A list that closes classes 4 to 7 for 300 ns of every 2 us, the reported wait zero
      - 1,703,592 checks, 245 starts, 7 refusals each picked again, no error
