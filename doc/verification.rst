@@ -490,7 +490,7 @@ The tests use these tolerances, all from ``doc/time.rst``: a stamp within 0.8 ns
 ``PPS_WIDTH`` cycles later, and lock within 40 us.
 
 The time tests keep the pins quiet for 2 us after a step. A local domain learns of a step
-at the next time mark only, up to 97 core cycles later, and ``doc/time.rst`` does not say
+at the next time mark only, up to 69 core cycles later, and ``doc/time.rst`` does not say
 what a stamp taken before that mark holds. ``time_rx_stamps`` also sends nothing for 40 us
 after it moves the XGMII clocks off nominal, because a real clock never jumps in
 frequency.
@@ -549,6 +549,78 @@ unit wired at the top. Every stamp error is that of an unflagged stamp against t
 the same test saw 64.1 us and 64.4 us, each time in a transmit domain whose clock is
 100 ppm slow (ports 5 and 1). The stamps themselves stayed within 0.5 ns, and the other
 time tests pass at seeds 1 and 2. ``make test-ptp_model`` passes.
+
+Gate lists, gating and shapers
+------------------------------
+
+The gate tests take the gate states and HOLD of every port from the trace outputs
+``sched_gates`` and ``sched_hold`` at every core edge, with the PTP time of that edge from
+the harness's clock model. The gate list model (``dv/model/sched/kt_gcl_model``) expands
+the programmed lists into the PTP times of every gate change and HOLD edge, the express
+windows and the close time of each class, after ``doc/sched.rst``. A change passes when it
+is seen at the first edge at which its time is reached, one edge either way allowed. The
+harness also logs every mPacket on the transmit pins with the PTP times of its octets, and
+the pins check of the model takes each frame with its class (known from what the test
+sent) and its kind (SMD-E, SMD-S, SMD-C). It fails on any preemptable octet inside an
+express window and on any started frame that does not fit its gate by the fit rule at the
+pins. ``make test-gcl_model`` checks the model against hand-worked lists.
+
+The shaper model (``dv/model/sched/kt_cbs_model``) follows the credit rules in register
+units. It is fed from the pins, while the design counts at the transmit MAC Merge up to
+``TX_LEAD_NS`` earlier, so a ``CREDIT`` read is compared with the model over a window of
+read edge -2 to +47 core cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``gate_target``, ``gate_target_af3``, ``gate_target_nopreempt``,
+       ``gate_target_nopreempt_af3``
+     - The scheduled workload (an express frame of 40 to 300 octets of payload every
+       31.25 us in class 7 and best-effort preemptable traffic on every port) under a
+       31.25 us list with an express window, for 100 cycles, with preemption active or
+       not and addFragSize 0 or 3, the guard band at the smallest safe value
+     - Every gate change and HOLD edge, no preemptable octet in a window, every started
+       frame fits, no frame lost. Prints the counts and the closest frame end before a
+       window and before a gate close
+   * - ``gate_switchover``
+     - A switchover while a preemptable frame is cut and waits to resume, and while the
+       port's receiver reassembles a frame from its partner
+     - Both frames complete intact and in order, the gate checks above
+   * - ``gate_armed_window``
+     - A list whose first entry is SET_AND_HOLD, armed behind a list that keeps the
+       preemptable gates open, on four ports with addFragSize 0 to 3
+     - HOLD rises a guard band before the base time, no preemptable octet in the window
+   * - ``gate_refuse_express``
+     - Class 0 open all cycle and kept out of an express window by HOLD alone, with
+       express frames that make class-0 frames wait or be refused at start (RV2-1)
+     - Class 0 starts frames in every cycle of the list, no drops
+   * - ``gate_errors``
+     - Armings with a past base time, a zero cycle time and while armed, STOP, a step
+     - ``ERR_PAST``, ``ERR_CONFIG``, ``ERR_BUSY``, ``STEP_STOP``, ``GATE_DEFAULT``, read-back
+       and undecoded offsets
+   * - ``shaper_rates``
+     - Two shapers of one port (2 and 3 Gb/s) with their classes backlogged beside
+       best-effort traffic
+     - The long-run rate of each class within the bound of its credit limits, ``CREDIT``
+       within the model, every start after a credit that allows it
+   * - ``shaper_rv2_5``
+     - Idle slope 1 Gb/s, 1,000-octet frames every 10 us (RV2-5), a second shaper naming
+       the same class
+     - No frame waits beyond the model's eligibility, ``CREDIT`` within the model
+   * - ``strict_two_classes``
+     - Classes 3 and 1 on one stream, both backlogged with frames of 65 to 128 octets,
+       express and preemptable (RV2-3)
+     - No class-1 frame between two class-3 frames while class 3 has frames
+   * - ``timed_apply``
+     - Queue markings and shaper settings applied by a timed apply at the base time of a
+       list switchover
+     - The old settings before and the new after, at the pins, and ``APPLY_STATUS``
+   * - ``gcl_depth`` (2 ports, ``test-top-gcl16`` in CI, ``test-top-gcl-sweep`` outside)
+     - A list that uses every entry of a depth of 16, 64 or 256
+     - Every entry seen in effect, no frame across a closed entry
 
 Builds and what CI runs
 -----------------------

@@ -71,7 +71,7 @@ foreach {from to} {core_clk xgmii_rx_clk xgmii_rx_clk core_clk} {
   set_false_path -hold -from $pointers -to [get_clocks $to]
 }
 
-# The mark is bundled data. It is held for 97 core cycles, and the local time reads it only
+# The mark is bundled data. It is held for 69 core cycles, and the local time reads it only
 # after its toggle has passed a two-flop synchronizer, at least two XGMII cycles later.
 # Each mark bit must therefore settle within 2,000 ps of the port, less than the 2,778 ps
 # core period, and its hold check is cut like that of the pointers.
