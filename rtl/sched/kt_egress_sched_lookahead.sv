@@ -84,6 +84,8 @@ module kt_egress_sched_lookahead
   logic [COUNT_W-1:0] count_q;  // slots in use, applied ones included
   logic [1:0] applied_q;  // slots at the head already applied by the walker
   logic [COUNT_W-1:0] kept;  // slots in use less those applied
+  logic [COUNT_W-1:0] count_next;
+  logic [SLOTS-1:0] used_q;  // count_q above each slot number
 
   // BUFFER SLOTS, HEAD FIRST
   logic [SLOTS-1:0] slot_valid;
@@ -248,18 +250,26 @@ module kt_egress_sched_lookahead
   // A shift register with the head in slot 0. The entries that the walker applies at an
   // edge leave the buffer at the next edge, so that the walker's compare only sets
   // applied_q and never steers the slots. Until then they are skipped.
+  // The slot count is also kept as a thermometer, so that the searches below start from a
+  // flop rather than from a compare of count_q.
   assign kept = count_q - COUNT_W'(applied_q);
+  assign count_next = kept + COUNT_W'(push);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       count_q   <= '0;
       applied_q <= '0;
+      used_q    <= '0;
     end else if (stop) begin
       count_q   <= '0;
       applied_q <= '0;
+      used_q    <= '0;
     end else if (push || (applied_q != 2'd0) || (pop != 2'd0)) begin
-      count_q   <= kept + COUNT_W'(push);
+      count_q   <= count_next;
       applied_q <= pop;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        used_q[slot] <= count_next > COUNT_W'(slot);
+      end
     end
   end
 
@@ -274,9 +284,9 @@ module kt_egress_sched_lookahead
     assign load_next  = applied_q == 2'd1;
     assign load_after = applied_q == 2'd2;
     if (slot < 2) begin : gen_skipped
-      assign slot_valid[slot] = (count_q > COUNT_W'(slot)) && (applied_q <= 2'(slot));
+      assign slot_valid[slot] = used_q[slot] && (applied_q <= 2'(slot));
     end else begin : gen_kept
-      assign slot_valid[slot] = count_q > COUNT_W'(slot);
+      assign slot_valid[slot] = used_q[slot];
     end
 
     always_ff @(posedge clk) begin
@@ -343,25 +353,36 @@ module kt_egress_sched_lookahead
 
   // A window opens at a SET_AND_HOLD entry met outside a window. The first entry of a
   // new list ends any window of the old one before it takes effect.
+  // The window state before each slot is found on its own, and the start is taken through
+  // an AND-OR of the first opening slot, to keep the 64-bit select off the state chain.
+  logic [SLOTS-1:0] slot_hold;
+  logic [SLOTS-1:0] slot_opens;
+  logic [SLOTS-1:0] slot_chosen;
+
   always_comb begin
-    window_state = in_window;
-    window_seen  = 1'b0;
-    window_found = buffer_end_q;
     for (int slot = 0; slot < SLOTS; slot++) begin
-      if (slot_valid[slot]) begin
-        if (slot_first[slot]) begin
-          window_state = 1'b0;
-        end
-        if (slot_op[slot] == 2'(GCL_SET_AND_HOLD)) begin
-          if (!window_state && !window_seen) begin
-            window_seen  = 1'b1;
-            window_found = slot_start[slot];
-          end
-          window_state = 1'b1;
-        end else if (slot_op[slot] == 2'(GCL_SET_AND_RELEASE)) begin
-          window_state = 1'b0;
+      slot_hold[slot] = slot_op[slot] == 2'(GCL_SET_AND_HOLD);
+    end
+
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      window_state = in_window;
+      for (int earlier = 0; earlier < slot; earlier++) begin
+        if (slot_valid[earlier] && (slot_hold[earlier] || slot_first[earlier] ||
+                                   slot_op[earlier] == 2'(GCL_SET_AND_RELEASE))) begin
+          window_state = slot_hold[earlier];
         end
       end
+      slot_opens[slot] = slot_valid[slot] && slot_hold[slot] && (slot_first[slot] || !window_state);
+    end
+
+    window_seen = |slot_opens;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      slot_chosen[slot] = slot_opens[slot] && !(|(slot_opens & SLOTS'((1 << slot) - 1)));
+    end
+
+    window_found = window_seen ? '0 : buffer_end_q;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      window_found = window_found | (slot_start[slot] & {SCHED_TIME_W{slot_chosen[slot]}});
     end
   end
 
