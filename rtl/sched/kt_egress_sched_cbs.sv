@@ -167,9 +167,9 @@ module kt_egress_sched_cbs
   // At most eight octets come in a cycle, so the product is two selected multiples of the
   // slope and one add. Three times the slope is kept ready from the apply.
   logic [CBS_PER_PORT-1:0][SUM_W-1:0] triple_q;
-  logic [CBS_PER_PORT-1:0]            sending_2_q;
-  logic [CBS_PER_PORT-1:0]            open_2_q;
-  logic [CBS_PER_PORT-1:0]            backlog_2_q;
+  logic [CBS_PER_PORT-1:0]            rise_q;
+  logic [CBS_PER_PORT-1:0]            open_idle_q;  // open with an empty queue
+  logic [CBS_PER_PORT-1:0]            hold_q;
   logic [CBS_PER_PORT-1:0][SUM_W-1:0] drop_q;
 
   always_ff @(posedge clk) begin
@@ -203,19 +203,21 @@ module kt_egress_sched_cbs
     return {low[HALF_W] ? high_plus : high, low[HALF_W-1:0]};
   endfunction
 
+  // The case of the credit's next value is decoded here, so that only the sign check of the
+  // open idle case waits on the credit in its loop.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      sending_2_q <= '0;
-      open_2_q    <= '0;
-      backlog_2_q <= '0;
+      rise_q      <= '0;
+      open_idle_q <= '0;
+      hold_q      <= '1;
       drop_q      <= '0;
     end else begin
       for (int index = 0; index < CBS_PER_PORT; index++) begin
         logic [SUM_W-1:0] slope;
         slope = SUM_W'(active_q[index].send_slope);
-        sending_2_q[index] <= sending_q[index];
-        open_2_q[index] <= open_q[index];
-        backlog_2_q[index] <= backlog_q[index];
+        rise_q[index] <= sending_q[index] || (open_q[index] && backlog_q[index]);
+        open_idle_q[index] <= open_q[index] && !sending_q[index] && !backlog_q[index];
+        hold_q[index] <= !open_q[index] && !sending_q[index];
         drop_q[index] <= split_sum(
             multiple(
                 slope, triple_q[index], octets_q[index][1:0]
@@ -306,18 +308,18 @@ module kt_egress_sched_cbs
   // although the transmit MAC Merge reports them only while the class is busy.
   function automatic credit_t next_credit(
       input credit_t credit, input credit_t hi, input credit_t lo, input limits_t limits,
-      input logic sending, input logic open, input logic backlog, input logic [SUM_W-1:0] drop,
+      input logic rise, input logic open_idle, input logic hold, input logic [SUM_W-1:0] drop,
       input credit_t drop_negated);
     sum_t    now;
     credit_t value;
     logic    over;
     logic    under;
     now = SUM_W'(credit);
-    if (sending || (open && (backlog || !sum_negative(limits.idle_negated, ~now, '0, 2'd1)))) begin
+    if (rise || (open_idle && !sum_negative(limits.idle_negated, ~now, '0, 2'd1))) begin
       value = credit_sum(credit, CREDIT_W'(limits.idle), ~CREDIT_W'(drop), 2'd1);
       over  = sum_negative(limits.hi_less_idle, ~now, sum_t'(drop), 2'd1);
       under = sum_negative(now, ~sum_t'(drop), ~limits.lo_less_idle, 2'd3);
-    end else if (!open) begin
+    end else if (hold) begin
       value = credit_sum(credit, ~CREDIT_W'(drop), '0, 2'd1);
       over  = sum_negative(SUM_W'(hi), ~now, sum_t'(drop), 2'd1);
       under = sum_negative(now, ~sum_t'(drop), ~SUM_W'(lo), 2'd3);
@@ -355,9 +357,9 @@ module kt_egress_sched_cbs
               active_q[index].hi_credit,
               active_q[index].lo_credit,
               limits_q[index],
-              sending_2_q[index],
-              open_2_q[index],
-              backlog_2_q[index],
+              rise_q[index],
+              open_idle_q[index],
+              hold_q[index],
               drop_q[index],
               drop_negated[index]
           );
