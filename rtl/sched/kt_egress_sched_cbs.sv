@@ -169,7 +169,6 @@ module kt_egress_sched_cbs
   logic [CBS_PER_PORT-1:0][SUM_W-1:0] triple_q;
   logic [CBS_PER_PORT-1:0]            rise_q;
   logic [CBS_PER_PORT-1:0]            open_idle_q;  // open with an empty queue
-  logic [CBS_PER_PORT-1:0]            hold_q;
   logic [CBS_PER_PORT-1:0][SUM_W-1:0] drop_q;
 
   always_ff @(posedge clk) begin
@@ -204,12 +203,12 @@ module kt_egress_sched_cbs
   endfunction
 
   // The case of the credit's next value is decoded here, so that only the sign check of the
-  // open idle case waits on the credit in its loop.
+  // open idle case waits on the credit in its loop. A class that neither rises nor waits open
+  // with an empty queue holds its credit.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rise_q      <= '0;
       open_idle_q <= '0;
-      hold_q      <= '1;
       drop_q      <= '0;
     end else begin
       for (int index = 0; index < CBS_PER_PORT; index++) begin
@@ -217,7 +216,6 @@ module kt_egress_sched_cbs
         slope = SUM_W'(active_q[index].send_slope);
         rise_q[index] <= sending_q[index] || (open_q[index] && backlog_q[index]);
         open_idle_q[index] <= open_q[index] && !sending_q[index] && !backlog_q[index];
-        hold_q[index] <= !open_q[index] && !sending_q[index];
         drop_q[index] <= split_sum(
             multiple(
                 slope, triple_q[index], octets_q[index][1:0]
@@ -306,31 +304,74 @@ module kt_egress_sched_cbs
   // A candidate is kept to the credit's width, which is exact whenever it lies within the
   // limits and is not taken otherwise. The octets of the class are taken off in every case,
   // although the transmit MAC Merge reports them only while the class is busy.
+  function automatic credit_t limited(input credit_t value, input logic over, input logic under,
+                                      input credit_t hi, input credit_t lo, input logic inverted);
+    if (over) return inverted ? lo : hi;
+    if (under) return lo;
+    return value;
+  endfunction
+
+  // The reset of an open idle class is chosen by the credit's sign check only after both
+  // candidates are limited, because a choice ahead of the adds would put two carry chains in
+  // series in the loop.
   function automatic credit_t next_credit(
       input credit_t credit, input credit_t hi, input credit_t lo, input limits_t limits,
-      input logic rise, input logic open_idle, input logic hold, input logic [SUM_W-1:0] drop,
+      input logic rise, input logic open_idle, input logic [SUM_W-1:0] drop,
       input credit_t drop_negated);
     sum_t    now;
-    credit_t value;
-    logic    over;
-    logic    under;
+    credit_t moved;
+    credit_t reset;
     now = SUM_W'(credit);
-    if (rise || (open_idle && !sum_negative(limits.idle_negated, ~now, '0, 2'd1))) begin
-      value = credit_sum(credit, CREDIT_W'(limits.idle), ~CREDIT_W'(drop), 2'd1);
-      over  = sum_negative(limits.hi_less_idle, ~now, sum_t'(drop), 2'd1);
-      under = sum_negative(now, ~sum_t'(drop), ~limits.lo_less_idle, 2'd3);
-    end else if (hold) begin
-      value = credit_sum(credit, ~CREDIT_W'(drop), '0, 2'd1);
-      over  = sum_negative(SUM_W'(hi), ~now, sum_t'(drop), 2'd1);
-      under = sum_negative(now, ~sum_t'(drop), ~SUM_W'(lo), 2'd3);
+
+    // Rise or hold
+    if (rise || open_idle) begin
+      moved = limited(
+          credit_sum(
+              credit, CREDIT_W'(limits.idle), ~CREDIT_W'(drop), 2'd1
+          ),
+          sum_negative(
+              limits.hi_less_idle, ~now, sum_t'(drop), 2'd1
+          ),
+          sum_negative(
+              now, ~sum_t'(drop), ~limits.lo_less_idle, 2'd3
+          ),
+          hi,
+          lo,
+          limits.inverted
+      );
     end else begin
-      value = drop_negated;
-      over  = sum_negative(SUM_W'(hi), sum_t'(drop), '0, 2'd0);
-      under = sum_negative(~sum_t'(drop), ~SUM_W'(lo), '0, 2'd3);
+      moved = limited(
+          credit_sum(
+              credit, ~CREDIT_W'(drop), '0, 2'd1
+          ),
+          sum_negative(
+              SUM_W'(hi), ~now, sum_t'(drop), 2'd1
+          ),
+          sum_negative(
+              now, ~sum_t'(drop), ~SUM_W'(lo), 2'd3
+          ),
+          hi,
+          lo,
+          limits.inverted
+      );
     end
-    if (over) value = limits.inverted ? lo : hi;
-    else if (under) value = lo;
-    return value;
+
+    // Reset to zero
+    reset = limited(
+        drop_negated,
+        sum_negative(
+            SUM_W'(hi), sum_t'(drop), '0, 2'd0
+        ),
+        sum_negative(
+            ~sum_t'(drop), ~SUM_W'(lo), '0, 2'd3
+        ),
+        hi,
+        lo,
+        limits.inverted
+    );
+
+    if (open_idle && sum_negative(limits.idle_negated, ~now, '0, 2'd1)) return reset;
+    return moved;
   endfunction
 
   // The fall taken from 0 stays off the loop of the credit.
@@ -359,7 +400,6 @@ module kt_egress_sched_cbs
               limits_q[index],
               rise_q[index],
               open_idle_q[index],
-              hold_q[index],
               drop_q[index],
               drop_negated[index]
           );
