@@ -332,6 +332,102 @@ seconds were split into halves, met the core clock at every endpoint: 1,032,046 
 1,466 ps and 1,455 ps on the receive and transmit clocks. Three units are thus below the
 150 ps that we keep for layout. The table above is from the earlier run.
 
+Release 2 adds the gate lists, fit checks and shapers to ``kt_egress_sched`` and commit
+at start to ``kt_bm`` and ``kt_tx_mm``. One ``make synth`` run of the release-2 RTL (the
+egress scheduler's shaper and lookahead as on commit d08a1e0, every other file as on
+commit 6e4a102, which differs only in the shaper) gives these figures. The scheduler
+misses the core clock after two attempts at its paths (known issues).
+
+.. list-table:: Release 2 at the slow corner (``make synth``, RTL of commit d08a1e0)
+   :header-rows: 1
+
+   * - Unit
+     - Instances
+     - Cells
+     - Flops
+     - Macros
+     - Worst slack ``core_clk`` (ps)
+     - Endpoints that miss
+   * - ``kt_rx_mm``
+     - 6
+     - 142,097
+     - 29,304
+     - 0
+     - 257
+     - 0
+   * - ``kt_tx_mm``
+     - 6
+     - 215,775
+     - 51,360
+     - 0
+     - 351
+     - 0
+   * - ``kt_port_ctl``
+     - 6
+     - 50,496
+     - 9,798
+     - 0
+     - 1,030
+     - 0
+   * - ``kt_classifier``
+     - 1
+     - 34,359
+     - 8,959
+     - 0
+     - 428
+     - 0
+   * - ``kt_fdb``
+     - 1
+     - 104,356
+     - 22,751
+     - 16
+     - 383
+     - 0
+   * - ``kt_bm``
+     - 1
+     - 363,995
+     - 78,507
+     - 520
+     - 13
+     - 0
+   * - ``kt_egress_sched``
+     - 1
+     - 164,393
+     - 26,358
+     - 24
+     - -377
+     - 359
+   * - ``kt_host``
+     - 1
+     - 18,713
+     - 4,837
+     - 0
+     - 200
+     - 0
+   * - ``kt_time``
+     - 1
+     - 12,437
+     - 3,256
+     - 0
+     - -47
+     - 2
+   * - ``kt_switch`` (whole)
+     - 1
+     - 1,212,116
+     - 263,130
+     - 560
+     - -377
+     - 361
+
+The receive and transmit clocks keep 1,383 ps and 1,619 ps. In the scheduler the worst
+paths run from the gate list RAM's read row to the lookahead's cycle end (-377 ps), through
+the shapers' credit loop (-250 ps, 123 registers) and into the fit checks' split
+differences. The first attempt at these paths (the shapers' credit loop and the
+lookahead's window search) brought the shapers from -414 ps to -250 ps and the window
+search from -264 ps to a pass. The time unit's two endpoints (-47 ps, in the nanosecond
+register of its clock) met by 31 ps in the release-1 run and move by a few hundred
+picoseconds from run to run, as noted above.
+
 The runt filters (``kt_rx_mm_runt_filter``, two per port) are not kept as levels. Only
 their 28,560 flops carry their names, and their logic counts with the top level.
 
