@@ -422,9 +422,10 @@ misses the core clock after two attempts at its paths (known issues).
 The receive and transmit clocks keep 1,383 ps and 1,619 ps. In the scheduler the worst
 paths run from the gate list RAM's read row to the lookahead's cycle end (-377 ps), through
 the shapers' credit loop (-250 ps, 123 registers) and into the fit checks' split
-differences. The first attempt at these paths (the shapers' credit loop and the
-lookahead's window search) brought the shapers from -414 ps to -250 ps and the window
-search from -264 ps to a pass. The time unit's two endpoints (-47 ps, in the nanosecond
+differences. A first pass at the scheduler's paths met the clock in a synthesis of the unit
+alone (``make pnr-synth-kt_egress_sched``, 4 ps), but not in the whole switch. A second
+pass, at the shapers' credit loop and the lookahead's window search, brought the shapers
+from -414 ps to -250 ps and the window search from -264 ps to a pass. The time unit's two endpoints (-47 ps, in the nanosecond
 register of its clock) met by 31 ps in the release-1 run and move by a few hundred
 picoseconds from run to run, as noted above.
 
