@@ -79,15 +79,22 @@ design review with its cases in `doc/design_review.rst`.
 | Reassembly under injected faults | no bad frame delivered, counters equal to the model | met | `make test-top` (reassembly, corners), `make test-rx_mm` |
 | Verification against a repeater that drops preemptable mPackets | preemption never active | met | `make test-top` (bad_repeater) |
 | Timestamps against the model | within 0.8 ns | worst 0.137 ns over 144 stamps of the scheduled workload, 0.473 ns with XGMII clocks 100 ppm off, rate changes and steps, 0.074 ns for two-step stamps | `make test-top` (time_workload, time_rx_stamps, time_two_step) |
+| Gate changes and HOLD edges against the model's PTP schedule, 100 cycles of a 31.25 us list with the scheduled workload on every port | within one core cycle | every change at the first edge at which its time is reached (0 edges off) over 3,608 gate changes and 2,409 HOLD edges per run, with preemption active and not, addFragSize 0 and 3 | `make test-top` (gate_target, gate_target_af3, gate_target_nopreempt, gate_target_nopreempt_af3) |
+| Preemptable octets inside an express window at the pins, and frames started that do not fit their gate | none | none over 7,800 frames per run. Closest preemptable end before a window 90.0 ns (preemption active, guard band 224 ns) and 64.7 ns (not active) | same |
+| Shaper rates, two shapers of 2 and 3 Gb/s with backlogged classes | the idle slope, within the credit limits' bound | 2.0095 and 2.9849 Gb/s | `make test-top` (shaper_rates) |
+| Shaped frames at 0.8 Gb/s under a 1 Gb/s idle slope | no wait for credit beyond the model | worst 133 ns after the model allows the frame | `make test-top` (shaper_rv2_5) |
+| Strict priority, two backlogged classes of one- and two-cell frames on one stream | no lower-class frame between two higher-class frames | none over 120 and 160 frames, express and preemptable | `make test-top` (strict_two_classes) |
+| Start of a frame to the next frame's first two cells in the transmit MAC Merge | 24 core cycles | 13 cycles for 64-octet frames, 18 for 128-octet frames | `make test-bm` (start_loop) |
+| Timed apply against its PTP time | within one core cycle | every pulse at the edge at which the time is reached | `make test-host` |
 | pps against the model's second boundaries | within one core cycle | every edge in the first core cycle after the boundary | `make test-top` (time_pps) |
-| Local time of an XGMII domain, locked | within 0.4 ns, lock in 40 us | worst 0.344 ns, lock in 31.6 us; relock after a step with clocks 100 ppm off takes up to 64 us (known issue) | `make test-time_local`, `make test-top` (time_resets, time_rx_stamps) |
+| Local time of an XGMII domain, locked | within 0.4 ns, lock in 40 us | worst 0.332 ns, lock in 17.9 us, relock after a step with clocks 100 ppm off in at most 17.9 us | `make test-time_local`, `make test-top` (time_resets, time_rx_stamps) |
 | Line and branch coverage of the RTL | 90% per unit | 98.9% of lines and 98.0% of branches over the design, every unit at least 96.1% and 92.4% | `make coverage` |
 | Cover points of the test plan | every point hit | 71 of 71 | `make coverage` |
 | Protocol models | no error | MAC Merge 76,263 and 62,399 states, FIFO reset handshake 418,947 states, no error | `make model` (outside CI) |
-| Core clock at the slow corner, full size, before layout | 2,778 ps, 150 ps kept for layout | every endpoint met, worst slack 5 ps (buffer manager), time unit 31 ps, database 60 ps | `make synth` (outside CI) |
-| Cells, flops and macros, full size | | 1,032,046 cells, 235,257 flops, 536 macros | `make synth` (outside CI) |
-| Layout, unit by unit, both corners, equivalence of the routed netlist | no miss | 18 of 22 layouts met and proved, the allocator met with its equivalence not decided, 3 miss | `make pnr` (outside CI) |
-| Gate-level reset from X, and a top-level test on the netlist | every control output known, test passes | reset passes over 8 start seeds of the FIFO handshake flops (2 ports), smoke (2 ports) and express latency (3 ports, worst 308.6 ns) pass | `make gls` (outside CI) |
+| Core clock at the slow corner, full size, before layout | 2,778 ps, 150 ps kept for layout | missed in the egress scheduler, -377 ps at 359 endpoints (gate list lookahead, shaper credit loop, fit checks), and in the time unit, -47 ps at 2 endpoints. Every other unit meets, the buffer manager by 13 ps (known issue) | `make synth` (outside CI) |
+| Cells, flops and macros, full size | | 1,212,116 cells, 263,130 flops, 560 macros | `make synth` (outside CI) |
+| Layout, unit by unit, both corners, equivalence of the routed netlist (release 1.0 RTL) | no miss | 18 of 22 layouts met and proved, the allocator met with its equivalence not decided, 3 miss. Not rerun for release 2 | `make pnr` (outside CI) |
+| Gate-level reset from X, and a top-level test on the netlist (release 1.0 RTL) | every control output known, test passes | reset passes over 8 start seeds of the FIFO handshake flops (2 ports), smoke (2 ports) and express latency (3 ports, worst 308.6 ns) pass. Not rerun for release 2 | `make gls` (outside CI) |
 
 Synthesis figures per unit are in `doc/synthesis.rst`, layout figures in `doc/layout.rst`,
 coverage in `doc/coverage.rst` and proofs in `doc/formal.rst`.
@@ -108,6 +115,19 @@ hang.
 Of the 22 layouts, 18 meet both corners with their routed netlists proved equal to the
 RTL. The buffer manager's allocator meets both corners, but its equivalence check was not
 decided. Its cell RAM, egress block and meta RAM miss (known issues).
+
+## Release 2
+
+Release 2 adds the time unit, gate control lists, guard-band HOLD, length-aware gating with
+commit at start and the credit-based shapers. It proves the gate target (gate changes and
+HOLD within one core cycle of the PTP schedule over 100 cycles of a 31.25 us list, no
+preemptable octet in an express window) with preemption active and not active and
+addFragSize 0 and 3, timestamps within one 0.8 ns octet time of the model, and the
+release-2 review cases (`doc/design_review.rst`), and release 1's line-rate and latency
+tests still pass with commit at start. The whole switch is synthesized with the release-2
+logic, and the egress scheduler misses the core clock after two passes at its paths
+(known issues). The layouts and gate-level checks of release 1.0 were not rerun on the
+release-2 RTL.
 
 ## Tests
 
@@ -195,10 +215,17 @@ found by a test, a proof or a reading of the design.
   one-line change of its free path. The whole switch and the buffer manager at 16,384
   cells have no layout, and the time mark's bound is checked inside each MAC Merge
   layout only, not on the wire from the time unit.
-- Timing at 360 MHz, slow corner, before layout (`make synth`): every endpoint meets the core clock, but the buffer manager (5 ps),
-  the time unit (31 ps) and the database (60 ps) keep less than the 150 ps that we hold back
-  for layout, and a cell writer's free path had 125 ps in the run before. A
-  unit's worst slack moves by up to about 380 ps from run to run.
+- Timing at 360 MHz, slow corner, before layout (`make synth`, `doc/synthesis.rst`): the
+  egress scheduler misses the core clock by 377 ps at 359 endpoints after two passes at
+  its paths. The worst run from the gate list RAM's read row to the lookahead's cycle end,
+  through the shapers' credit loop (-250 ps) and into the fit checks. The time unit misses
+  by 47 ps at two endpoints (it met by 31 ps in the release-1 run), and the buffer manager
+  keeps 13 ps, less than the 150 ps that we hold back for layout. A unit's worst slack
+  moves by up to about 380 ps from run to run.
+- The release-2 RTL has no layout and no gate-level run. The scheduler's layout in
+  `doc/layout.rst` is that of release 1 (5,758 cells), and the buffer manager's egress
+  block, the transmit MAC Merge and the host changed for commit at start and the timed
+  apply since their layouts.
 - The local time's error has the least margin where the marks' catch phase repeats every
   18 to 20 marks (XGMII offsets of -116, -18.3 and +69.6 ppm against a 360 MHz core
   clock). In `make test-time_local-wide` (outside CI, clocks up to 200 ppm apart) one run
