@@ -29,8 +29,10 @@ Builds and tests
      - Tests run
    * - ``coverage-top``
      - top-level harness, 6 ports, 16,384 cells
-     - every test of ``test-top`` at that size (``TOP_TESTS``), and ``smoke`` from five
-       more random start states
+     - every test of ``test-top`` at that size (``TOP_TESTS``) but the four runs of the
+       gate target, and ``smoke`` from five more random start states. The gate target
+       takes about 16 CPU-minutes a run, and the shorter gate tests and the two scheduler
+       testbenches reach the same logic
    * - ``coverage-rx_mm``
      - receive MAC Merge
      - every test the harness lists
@@ -47,6 +49,12 @@ Builds and tests
      - buffer manager with the egress scheduler, 6 ports, 4,096 cells
      - the tests of that build in ``test-bm``, without the test that must stop on an
        assertion
+   * - ``coverage-sched``
+     - egress scheduler with its gate lists, fit checks and shapers, 2 ports
+     - every test the testbench lists
+   * - ``coverage-sched_gcl``
+     - the gate list of one port with the schedule clock, 256 entries
+     - every test the testbench lists, seed 1
 
 The buffer manager is measured at two sizes, 4,096 cells in its own testbench and 16,384
 cells in the top-level harness, and its figure merges both. Only the default size of the
