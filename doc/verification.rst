@@ -498,8 +498,8 @@ frequency.
 Results
 ^^^^^^^
 
-These are the figures of ``make test-top`` at the default size on seed 1, with the time
-unit wired at the top. Every stamp error is that of an unflagged stamp against the model.
+These are the figures of ``make test-top`` at the default size on seed 1, with the marks
+every 69 core cycles and the gate lists, shapers and commit at start in place. Every stamp error is that of an unflagged stamp against the model.
 
 .. list-table::
    :header-rows: 1
@@ -510,19 +510,19 @@ unit wired at the top. Every stamp error is that of an unflagged stamp against t
      - Test
    * - Stamp error, scheduled workload, receive and two-step
      - 0.8 ns
-     - worst 0.137 ns over 144 stamps
+     - worst 0.180 ns over 144 stamps
      - ``time_workload``
    * - Receive stamp error, nominal clocks
      - 0.8 ns
-     - worst 0.121 ns over 126 stamps
+     - worst 0.141 ns over 126 stamps
      - ``time_rx_stamps``
    * - Receive stamp error, clocks off by up to 100 ppm, rate changes and steps
      - 0.8 ns
-     - worst 0.473 ns over 924 stamps, 168 flagged after steps
+     - worst 0.254 ns over 924 stamps, 168 flagged after steps
      - ``time_rx_stamps``
    * - Two-step stamp error
      - 0.8 ns
-     - worst 0.074 ns over 35 stamps
+     - worst 0.121 ns over 35 stamps
      - ``time_two_step``
    * - ``pps`` rise after the second boundary
      - less than one core cycle
@@ -530,25 +530,22 @@ unit wired at the top. Every stamp error is that of an unflagged stamp against t
      - ``time_pps``
    * - Lock after a reset of a receive and a transmit domain
      - 40 us
-     - at most 38.8 us, 91 stamps taken while unlocked, all flagged
+     - at most 18.1 us, 60 stamps taken while unlocked, all flagged
      - ``time_resets``
    * - Lock after a core reset
      - 40 us
-     - 35.2 us
+     - 17.8 us
      - ``time_resets``
    * - Lock after a step of 1.5 s, nominal clocks
      - 40 us
-     - 35.9 us
+     - 17.6 us
      - ``time_rx_stamps``
    * - Lock after a step, clocks off by up to 100 ppm
      - 40 us
-     - missed: 50.3 us, transmit domain of port 5 (clock 100 ppm slow)
+     - at most 17.9 us over three steps
      - ``time_rx_stamps``
 
-``time_rx_stamps`` is listed in ``TOP_KNOWN_FAIL`` for the lock time after a step. At seed 2
-the same test saw 64.1 us and 64.4 us, each time in a transmit domain whose clock is
-100 ppm slow (ports 5 and 1). The stamps themselves stayed within 0.5 ns, and the other
-time tests pass at seeds 1 and 2. ``make test-ptp_model`` passes.
+``make test-ptp_model`` passes.
 
 Gate lists, gating and shapers
 ------------------------------

@@ -78,7 +78,7 @@ design review with its cases in `doc/design_review.rst`.
 | Same, every frame size from 64 to 1,522 | zero loss | 0 drops over 8,784 frames, without and with preemption, on an earlier commit | `make test-top-full` (outside CI) |
 | Reassembly under injected faults | no bad frame delivered, counters equal to the model | met | `make test-top` (reassembly, corners), `make test-rx_mm` |
 | Verification against a repeater that drops preemptable mPackets | preemption never active | met | `make test-top` (bad_repeater) |
-| Timestamps against the model | within 0.8 ns | worst 0.137 ns over 144 stamps of the scheduled workload, 0.473 ns with XGMII clocks 100 ppm off, rate changes and steps, 0.074 ns for two-step stamps | `make test-top` (time_workload, time_rx_stamps, time_two_step) |
+| Timestamps against the model | within 0.8 ns | worst 0.180 ns over 144 stamps of the scheduled workload, 0.254 ns with XGMII clocks 100 ppm off, rate changes and steps, 0.121 ns for two-step stamps | `make test-top` (time_workload, time_rx_stamps, time_two_step) |
 | Gate changes and HOLD edges against the model's PTP schedule, 100 cycles of a 31.25 us list with the scheduled workload on every port | within one core cycle | every change at the first edge at which its time is reached (0 edges off) over 3,608 gate changes and 2,409 HOLD edges per run, with preemption active and not, addFragSize 0 and 3 | `make test-top` (gate_target, gate_target_af3, gate_target_nopreempt, gate_target_nopreempt_af3) |
 | Preemptable octets inside an express window at the pins, and frames started that do not fit their gate | none | none over 7,800 frames per run. Closest preemptable end before a window 90.0 ns (preemption active, guard band 224 ns) and 64.7 ns (not active) | same |
 | Shaper rates, two shapers of 2 and 3 Gb/s with backlogged classes | the idle slope, within the credit limits' bound | 2.0095 and 2.9849 Gb/s | `make test-top` (shaper_rates) |
