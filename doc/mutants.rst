@@ -5,7 +5,8 @@ The rows of ``dv/mutants/mutants.tsv`` are deliberate test bugs. Each is a one-l
 in the RTL (old text, new text) with the test that must catch it. ``make mutants`` applies
 each fault to a copy of the tree under ``build/mutants/`` and runs that test there, never
 in the product. A fault is caught when its test fails, the testbench's cycle watchdog
-included. A build error or a wall-clock time-out is not a catch. The runner counts a catch only
+included. A build error or a wall-clock time-out is not a catch. The run of a row ends as
+soon as its log shows a failed test, because a caught fault needs only one. The runner counts a catch only
 when the log shows a test that ran and failed, so an error in the make files or a file
 missing from the copy is not a catch either.
 
@@ -92,6 +93,13 @@ In the last CI run (``make mutants``) every row's test caught its fault except t
      - The counter base 0x100 shifted right by 3 is 32, a multiple of the 32 counter slots,
        so adding or subtracting it gives the same 5-bit index.
        ``dv/mutants/equiv/port_counter_index.eqy`` proves it with eqy.
+   * - 27 (``kt_egress_sched``)
+     - proved equivalent
+     - Since the scheduler window answers for its gate lists and shapers, the error flag of
+       its own registers is taken only together with its own ack, and both are written at
+       the same edge, so the flag's reset value is never seen. It was caught before that
+       change. ``dv/mutants/equiv/sched_answer_error.eqy`` proves it with eqy from the
+       state that reset leaves.
    * - 43 (fit checks)
      - proved equivalent
      - The extra pass of the class loop writes bit 8 of an 8-bit result, which does not

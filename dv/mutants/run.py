@@ -8,7 +8,9 @@ import pathlib
 import re
 import shutil
 import subprocess
+import signal
 import sys
+import time
 
 COPIED = ["Makefile", "rtl", "dv", "tools", "include", "syn"]
 
@@ -49,25 +51,38 @@ def run(row, root, seconds):
         return row, problem
     log = work / "mutant.log"
     with log.open("w") as handle:
-        try:
-            # A caught fault only needs its first failing test, so the run stops there.
-            result = subprocess.run(["make", "-C", str(work), row["test"], "JOBS=2"],
-                                    stdout=handle, stderr=subprocess.STDOUT, timeout=seconds,
-                                    env=dict(os.environ, KT_FIRST_FAIL="1"))
-        except subprocess.TimeoutExpired:
-            return row, "timeout"
+        # A caught fault only needs its first failing test, so the run stops there. Tests
+        # already started by a parallel make would otherwise run on, so the whole run is
+        # ended as soon as the log shows a failed test.
+        process = subprocess.Popen(["make", "-C", str(work), row["test"], "JOBS=2"],
+                                   stdout=handle, stderr=subprocess.STDOUT,
+                                   env=dict(os.environ, KT_FIRST_FAIL="1"),
+                                   start_new_session=True)
+        waited = 0
+        while process.poll() is None:
+            if failed_tests(log.read_text()) or waited >= seconds:
+                os.killpg(process.pid, signal.SIGTERM)
+                process.wait()
+                break
+            time.sleep(5)
+            waited += 5
     text = log.read_text()
-    if result.returncode == 0:
+    if not failed_tests(text) and waited >= seconds:
+        return row, "timeout"
+    if process.returncode == 0:
         return row, "survived"
     if "%Error" in text and "Exiting due to" in text:
         return row, "does not build"
     # A kill needs a test that ran and failed; a make error anywhere else proves nothing.
-    failed_tests = [line for line in text.splitlines()
-                    if re.match(r"FAIL[: ]", line) and not line.rstrip().endswith("_build")]
-    if not failed_tests:
+    if not failed_tests(text):
         return row, "no test failed"
     shutil.rmtree(work / "build", ignore_errors=True)
     return row, "killed"
+
+
+def failed_tests(text):
+    return [line for line in text.splitlines()
+            if re.match(r"FAIL[: ]", line) and not line.rstrip().endswith("_build")]
 
 
 def prove(row, root):
