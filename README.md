@@ -274,8 +274,8 @@ found by a test, a proof or a reading of the design.
   with resets at any edge is proved to 54 steps, which covers the power-up handshake and a
   second reset anywhere in it but not several complete handshakes. Later resets rest on the
   Murphi model (`make model`, `doc/fifo_reset_model.rst`). The time unit has no proof.
-- Mutants: two rows are waived with reasons (19 and 21) and one is proved equivalent
-  (10), see `doc/mutants.rst`.
+- Mutants: two rows are waived with reasons (19 and 21) and three are proved equivalent
+  (10, 27 and 43), see `doc/mutants.rst`.
 - The six link partners and the switch's expected values share one C++ MAC Merge model,
   so a misreading of IEEE 802.3br in it would pass on both sides of every link.
 - Not reachable from the ports, so tested only in the unit testbenches: transmit underrun
