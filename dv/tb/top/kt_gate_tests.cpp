@@ -418,6 +418,27 @@ void check_losses(Harness& h, uint64_t drops_before) {
   if (drops != 0) h.error(std::to_string(drops) + " frames dropped by the buffer manager");
 }
 
+struct GateRunChecks {
+  LandingStats landing;
+  PinsSummary pins;
+};
+
+// The landing of every gate change and HOLD edge on the given ports, the pins and the losses
+GateRunChecks check_gate_run(Harness& h, const std::string& test, const GateRun& run,
+                             const std::vector<unsigned>& ports, uint64_t from_edge,
+                             uint64_t to_edge, uint64_t drops_before) {
+  GateRunChecks checks;
+  for (unsigned port : ports) {
+    check_landing(h, port, run.models[port], false, from_edge, to_edge, checks.landing);
+    check_landing(h, port, run.models[port], true, from_edge, to_edge, checks.landing);
+  }
+  checks.pins = check_pins(h, run);
+  check_losses(h, drops_before);
+  print_landing(test, checks.landing);
+  print_pins(test, checks.pins);
+  return checks;
+}
+
 }  // namespace
 
 // SCHEDULED WORKLOAD UNDER A 31.25 US LIST
@@ -485,25 +506,20 @@ bool gate_target(Harness& h, const std::string& test, bool preempt, unsigned add
   if (ptp_ns(h) >= horizon) h.error("the drain ran past the horizon of the gate model");
   h.record_pins(false);
 
-  LandingStats landing;
-  for (unsigned port = 0; port < ports; ++port) {
-    check_landing(h, port, run.models[port], false, from_edge, to_edge, landing);
-    check_landing(h, port, run.models[port], true, from_edge, to_edge, landing);
-  }
-  PinsSummary pins = check_pins(h, run);
-  check_losses(h, drops_before);
-  print_landing(test, landing);
-  print_pins(test, pins);
+  std::vector<unsigned> all_ports;
+  for (unsigned port = 0; port < ports; ++port) all_ports.push_back(port);
+  GateRunChecks checks = check_gate_run(h, test, run, all_ports, from_edge, to_edge, drops_before);
   std::printf(
       "%s: preemption %s, addFragSize %u, guard band %u ns, %u cycles of %llu ns on %u ports\n",
       test.c_str(), preempt ? "on" : "off", add_frag_size, guard_band_min(add_frag_size),
       TARGET_CYCLES, static_cast<unsigned long long>(TARGET_CYCLE_NS), ports);
   uint64_t expected_changes = static_cast<uint64_t>(TARGET_CYCLES) * ports * 6;
-  if (landing.gate_changes < expected_changes) {
-    h.error("only " + std::to_string(landing.gate_changes) + " gate changes checked, expected " +
+  if (checks.landing.gate_changes < expected_changes) {
+    h.error("only " + std::to_string(checks.landing.gate_changes) +
+            " gate changes checked, expected " +
             std::to_string(expected_changes));
   }
-  if (preempt && pins.stats.cut_frames == 0)
+  if (preempt && checks.pins.stats.cut_frames == 0)
     h.error("no preemptable frame was cut, so HOLD was never tested");
   return h.errors() == 0;
 }
@@ -639,13 +655,7 @@ bool test_gate_switchover(Harness& h) {
     }
   }
 
-  LandingStats landing;
-  check_landing(h, port, run.models[port], false, from_edge, to_edge, landing);
-  check_landing(h, port, run.models[port], true, from_edge, to_edge, landing);
-  PinsSummary pins = check_pins(h, run);
-  check_losses(h, drops_before);
-  print_landing(test, landing);
-  print_pins(test, pins);
+  check_gate_run(h, test, run, {port}, from_edge, to_edge, drops_before);
   return h.errors() == 0;
 }
 
@@ -725,15 +735,7 @@ bool test_gate_armed_window(Harness& h) {
               " had no preemptable frame on the wire as HOLD rose");
   }
 
-  LandingStats landing;
-  for (unsigned port = 1; port <= 4; ++port) {
-    check_landing(h, port, run.models[port], false, from_edge, to_edge, landing);
-    check_landing(h, port, run.models[port], true, from_edge, to_edge, landing);
-  }
-  PinsSummary pins = check_pins(h, run);
-  check_losses(h, drops_before);
-  print_landing(test, landing);
-  print_pins(test, pins);
+  check_gate_run(h, test, run, {1, 2, 3, 4}, from_edge, to_edge, drops_before);
   return h.errors() == 0;
 }
 
@@ -806,13 +808,7 @@ bool test_gate_refuse_express(Harness& h) {
   std::printf("%s: class 0 frames started per cycle: fewest %u over %u cycles\n", test.c_str(),
               fewest, cycles);
 
-  LandingStats landing;
-  check_landing(h, port, run.models[port], false, from_edge, to_edge, landing);
-  check_landing(h, port, run.models[port], true, from_edge, to_edge, landing);
-  PinsSummary pins = check_pins(h, run);
-  check_losses(h, drops_before);
-  print_landing(test, landing);
-  print_pins(test, pins);
+  check_gate_run(h, test, run, {port}, from_edge, to_edge, drops_before);
   return h.errors() == 0;
 }
 
