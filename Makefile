@@ -58,7 +58,7 @@ elab-switch:
 
 # MUTANTS
 mutants:
-	python3 dv/mutants/run.py --units $(MUTANT_UNITS) --jobs $(JOBS)
+	python3 dv/mutants/run.py --units $(MUTANT_UNITS) --jobs $(JOBS) --build $(BUILD)
 
 clean:
 	rm -rf $(BUILD)

@@ -59,14 +59,19 @@ def run(row, root, seconds):
                                    env=dict(os.environ, KT_FIRST_FAIL="1"),
                                    start_new_session=True)
         waited = 0
+        text = None
         while process.poll() is None:
-            if failed_tests(log.read_text()) or waited >= seconds:
-                os.killpg(process.pid, signal.SIGTERM)
-                process.wait()
+            # The verdict is taken from the log as it stood here, since the runs that are
+            # ended next report their own failures.
+            seen = log.read_text()
+            if failed_tests(seen) or waited >= seconds:
+                text = seen
+                stop(process)
                 break
             time.sleep(5)
             waited += 5
-    text = log.read_text()
+    if text is None:
+        text = log.read_text()
     if not failed_tests(text) and waited >= seconds:
         return row, "timeout"
     if process.returncode == 0:
@@ -78,6 +83,42 @@ def run(row, root, seconds):
         return row, "no test failed"
     shutil.rmtree(work / "build", ignore_errors=True)
     return row, "killed"
+
+
+def stop(process):
+    """End every process of the run but its make processes, and wait for make to exit."""
+    # A make that dies of a signal never hands back the job slots that it took from the
+    # make above, so the rest of CI would run with fewer. Its recipes are ended instead,
+    # and make stops on their failure and returns its slots.
+    rounds = 0
+    while process.poll() is None:
+        for pid in session(process.pid):
+            try:
+                os.kill(pid, signal.SIGTERM if rounds < 10 else signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+        rounds += 1
+        try:
+            process.wait(timeout=1)
+        except subprocess.TimeoutExpired:
+            pass
+
+
+def session(leader):
+    """Processes of the group led by leader, without the make processes."""
+    found = []
+    for entry in pathlib.Path("/proc").iterdir():
+        if not entry.name.isdigit():
+            continue
+        try:
+            stat = (entry / "stat").read_text()
+        except OSError:
+            continue
+        name = stat[stat.index("(") + 1:stat.rindex(")")]
+        group = int(stat[stat.rindex(")") + 2:].split()[2])
+        if group == leader and name != "make":
+            found.append(int(entry.name))
+    return found
 
 
 def failed_tests(text):
@@ -107,6 +148,7 @@ def main():
     parser.add_argument("--units", nargs="*", default=[])
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--seconds", type=int, default=2400)
+    parser.add_argument("--build", default="build")
     args = parser.parse_args()
 
     with open(args.table) as handle:
@@ -115,7 +157,7 @@ def main():
     if not rows:
         print("RESULT FAIL mutants (no rows for the enabled units)")
         return 1
-    root = pathlib.Path("build/mutants")
+    root = pathlib.Path(args.build) / "mutants"
     root.mkdir(parents=True, exist_ok=True)
     failures = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
