@@ -15,8 +15,10 @@ set_clock_uncertainty -hold 10 [all_clocks]
 # a path that runs straight through a unit from input to output has no time left.
 set unit_max [expr {0.5 * $core_period}]
 set unit_min 40
-set unit_inputs [get_ports -filter "direction == input" {sched_* mm_* regs_* port_up}]
-set unit_outputs [get_ports -filter "direction == output" {sched_* mm_* regs_* port_up}]
+set unit_inputs [get_ports -filter "direction == input" {sched_* mm_* regs_* time_bus_* port_up}]
+# The gate trace (gate_states) leaves the switch, but the top constraints give it no
+# budget, so it takes that of a unit port.
+set unit_outputs [get_ports -filter "direction == output" {sched_* mm_* regs_* gate_states*}]
 set_input_delay -max $unit_max -clock core_clk $unit_inputs
 set_input_delay -min $unit_min -clock core_clk $unit_inputs
 set_output_delay -max $unit_max -clock core_clk $unit_outputs

@@ -3,6 +3,12 @@ export DESIGN_NICKNAME = kt_egress_sched
 export DESIGN_NAME = kt_egress_sched_flat
 export SDC_FILE = $(DESIGN_DIR)/../kt_egress_sched.sdc
 
+# Gate list RAM macros, with typical timing only, which serves both corners.
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(LIB_DIR)/fakeregfile_128x64.lib
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
 # Slow corner for setup, fast corner for hold.
 export CORNER = WC
 export CORNERS = WC BC
