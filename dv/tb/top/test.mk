@@ -4,7 +4,7 @@ TOP_MODEL_SOURCES := dv/model/switch/kt_switch_model.cpp \
 	$(filter-out %_test.cpp,$(wildcard dv/model/mm/*.cpp dv/model/common/*.cpp dv/model/sched/*.cpp))
 TOP_TB_SOURCES := $(TOP_DIR)/kt_tb_main.cpp $(TOP_DIR)/kt_harness.cpp $(TOP_DIR)/kt_tests.cpp \
 	$(TOP_DIR)/kt_time_tests.cpp $(TOP_DIR)/kt_gate_tests.cpp $(TOP_DIR)/kt_shaper_tests.cpp \
-	$(TOP_DIR)/kt_regs.cpp
+	$(TOP_DIR)/kt_regs.cpp $(TOP_DIR)/kt_r2_tests.cpp
 TOP_HEADERS := $(wildcard $(TOP_DIR)/*.h dv/model/*/*.h include/*.h)
 TOP_RTL := $(shell cat rtl/kt_switch.f rtl/kt_switch_chk.f 2> /dev/null)
 TOP_INCLUDES := -I$(CURDIR)/$(TOP_DIR) -I$(CURDIR)/dv/model/switch -I$(CURDIR)/dv/model/mm \
@@ -18,6 +18,8 @@ TOP_GATE_TESTS := gate_target gate_target_af3 gate_target_nopreempt gate_target_
 	gate_switchover gate_armed_window gate_refuse_express gate_errors
 # Shapers and strict priority
 TOP_SHAPER_TESTS := shaper_rates shaper_rv2_5 strict_two_classes timed_apply
+# Release-2 registers, list shapes, shaper rules and a core reset in mid-schedule
+TOP_R2_TESTS := r2_sched_registers r2_gate_shapes r2_shaper_limits r2_shaper_move r2_core_reset
 
 # Tests of the default build that CI runs
 TOP_TESTS := registers line_rate line_rate_preempt reassembly latency preempt_edges \
@@ -25,7 +27,7 @@ TOP_TESTS := registers line_rate line_rate_preempt reassembly latency preempt_ed
 	reset_bursts core_reset_bursts rx_clock_loss rx_clock_core_reset short_gaps cpu_stream \
 	thresholds traps corners verification port_registers host_registers verify_restart_sweep \
 	hold_final_sweep runt_burst time_registers time_pps time_rx_stamps time_two_step time_resets \
-	time_workload $(TOP_GATE_TESTS) $(TOP_SHAPER_TESTS)
+	time_workload $(TOP_GATE_TESTS) $(TOP_SHAPER_TESTS) $(TOP_R2_TESTS)
 
 # Tests that fail on the current design, listed in the README's known issues. They still
 # run, and their failure is reported without failing the target.
