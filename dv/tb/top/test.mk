@@ -90,7 +90,13 @@ $(eval $(call top_run,p8_c4096,smoke,,smoke))
 $(eval $(call top_run,p6_c16384,line_rate_full,--sizes $(TOP_BUILD)/sizes_full.pcap,line_rate_full))
 $(eval $(call top_run,p6_c16384,line_rate_preempt_full,--sizes $(TOP_BUILD)/sizes_full.pcap,line_rate_preempt_full))
 
-TOP_CI_RUNS := $(addprefix $(TOP_BUILD)/p6_c16384/run/,$(addsuffix .ok,$(TOP_TESTS))) \
+# The gate target runs take about 16 CPU-minutes each, so make starts them first and they
+# end with the rest. A run that stops at its first failure (KT_FIRST_FAIL, as the mutants
+# run) takes them last instead, after the short runs that catch most faults.
+TOP_LONG_TESTS := $(filter gate_target%,$(TOP_TESTS))
+TOP_SHORT_TESTS := $(filter-out $(TOP_LONG_TESTS),$(TOP_TESTS))
+TOP_ORDER := $(if $(KT_FIRST_FAIL),$(TOP_SHORT_TESTS) $(TOP_LONG_TESTS),$(TOP_LONG_TESTS) $(TOP_SHORT_TESTS))
+TOP_CI_RUNS := $(addprefix $(TOP_BUILD)/p6_c16384/run/,$(addsuffix .ok,$(TOP_ORDER))) \
 	$(foreach seed,$(TOP_START_SEEDS),$(TOP_BUILD)/p6_c16384/run/smoke_seed$(seed).ok) \
 	$(TOP_BUILD)/p2_c4096/run/smoke.ok $(TOP_BUILD)/p8_c16384/run/smoke.ok \
 	$(TOP_BUILD)/p8_c16384/run/runt_burst.ok
