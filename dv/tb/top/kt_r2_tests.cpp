@@ -1258,6 +1258,103 @@ bool test_r2_core_reset(Harness& h) {
   return h.errors() == 0;
 }
 
+// LISTS ACROSS 2^32 NS AND A SECOND
+// The clock is stepped to 30 us before 2^32 ns (4.294967296 s), where the low word of the
+// schedule time wraps, and then to 30 us before 8 s, a second boundary. At each, lists on
+// ports 0 to 2 run across the boundary with traffic, against the model and at the pins.
+
+bool test_r2_gate_wrap(Harness& h) {
+  const std::string test = "r2 gate wrap";
+  if (!setup(h, true)) return false;
+  if (!trace_present(h)) return false;
+  unsigned ports = h.ports();
+  const unsigned listed = 3;
+  const uint64_t targets[2] = {(uint64_t{1} << 32) - 30000, 8 * NS_PER_SECOND - 30000};
+  const char* names[2] = {"2^32 ns", "8 s"};
+  std::vector<std::vector<GateEntry>> entries = {
+      {entry(0x80, GateOp::SetAndHold, 1500), entry(0x7F, GateOp::SetAndRelease, 2500),
+       entry(0x0F, GateOp::SetGates, 1000)},
+      {entry(0x3C, GateOp::SetGates, 1111), entry(0xC3, GateOp::SetGates, 1111),
+       entry(0x80, GateOp::SetAndHold, 555), entry(0x7F, GateOp::SetAndRelease, 556)},
+      {entry(0x80, GateOp::SetAndHold, 230), entry(0x7F, GateOp::SetAndRelease, 700),
+       entry(0x33, GateOp::SetGates, 240)}};
+  const uint64_t cycles[3] = {5000, 3333, 1170};
+  uint64_t drops_before = regs::drops(h).losses();
+  Landing landing;
+  unsigned frames = 0;
+
+  for (unsigned phase = 0; phase < 2; ++phase) {
+    // Step to the target, then clear any STEP_STOP
+    uint64_t offset = targets[phase] - ptp_ns(h);
+    h.write(time_reg::WINDOW + time_reg::STEP_SEC, static_cast<uint32_t>(offset / NS_PER_SECOND));
+    h.write(time_reg::WINDOW + time_reg::STEP_NS, static_cast<uint32_t>(offset % NS_PER_SECOND));
+    access(h, true, time_reg::WINDOW + time_reg::CMD, time_reg::CMD_APPLY_STEP);
+    h.run_ns(2000);
+    uint64_t landed = ptp_ns(h);
+    if (landed < targets[phase] || landed > targets[phase] + 5000)
+      h.error("the step landed at " + std::to_string(landed) + " ns");
+    for (unsigned port = 0; port < listed; ++port)
+      h.write(sched(KT_SCHED_GATE_STATUS(port)), GATE_ERRORS);
+
+    std::vector<GclModel> models(ports);
+    uint64_t boundary = targets[phase] + 30000;
+    uint64_t base = round_up(ptp_ns(h) + 12000, 100);
+    uint64_t from_edge = h.core_cycles();
+    for (unsigned port = 0; port < listed; ++port) {
+      GateList list;
+      list.base = base + 37 * port;
+      list.cycle = cycles[port];
+      list.entries = entries[port];
+      arm_list(h, models[port], port, list);
+    }
+
+    // Frames of every class to the listed ports across the boundary
+    Sent sent;
+    h.pin_log().clear();
+    h.record_pins(true);
+    std::uniform_int_distribution<unsigned> size(60, 600);
+    std::uniform_int_distribution<unsigned> any_class(0, 7);
+    for (uint64_t at = base + 2000; at < boundary + 20000; at += 1000) {
+      run_to(h, at);
+      for (unsigned port = 0; port < listed; ++port)
+        send_class(h, sent, port + 3, port, any_class(h.random()), port == 2 ? 60 + size(h.random()) / 4
+                                                                            : size(h.random()));
+    }
+    run_to(h, boundary + 25000);
+    uint64_t to_edge = h.core_cycles();
+    for (unsigned port = 0; port < listed; ++port) {
+      uint32_t status = gate_status(h, port);
+      if ((status & (GATE_STATE | GATE_ERRORS)) != KT_SCHED_GATE_STATUS_RUNNING)
+        h.error(std::string("past ") + names[phase] + ", port " + std::to_string(port) +
+                " GATE_STATUS 0x" + hex(status));
+      AxilMaster::Access stop = access(h, true, sched(KT_SCHED_GATE_CTL(port)), KT_SCHED_GATE_CTL_STOP);
+      models[port].stop(edge_ns(h, stop.handshake_cycle + 1));
+    }
+    uint64_t stop_ns = ptp_ns(h) + 100000;
+    h.drain(200000);
+    h.record_pins(false);
+
+    unsigned before = landing.checked;
+    std::vector<const GclModel*> pins_models;
+    for (unsigned port = 0; port < listed; ++port) {
+      models[port].build(stop_ns);
+      check_landing(h, port, models[port], false, from_edge, to_edge, landing, test + " " + names[phase]);
+      check_landing(h, port, models[port], true, from_edge, to_edge, landing, test + " " + names[phase]);
+      pins_models.push_back(&models[port]);
+    }
+    unsigned checked = check_pins(h, sent, pins_models, true);
+    frames += checked;
+    std::printf("%s: across %s, %u gate changes and HOLD edges checked, %u frames at the pins\n",
+                test.c_str(), names[phase], landing.checked - before, checked);
+    if (landing.checked - before < 100) h.error("too few changes checked across " + std::string(names[phase]));
+  }
+  if (h.skipped() != 0) h.error(std::to_string(h.skipped()) + " frames lost");
+  uint64_t drops = regs::drops(h).losses() - drops_before;
+  if (drops != 0) h.error(std::to_string(drops) + " frames dropped by the buffer manager");
+  std::printf("%s: %u off, %u frames checked at the pins\n", test.c_str(), landing.failures, frames);
+  return h.errors() == 0;
+}
+
 const std::vector<TestCase>& r2_test_cases() {
   static const std::vector<TestCase> cases = {
       {"r2_sched_registers", test_r2_sched_registers},
@@ -1265,6 +1362,7 @@ const std::vector<TestCase>& r2_test_cases() {
       {"r2_shaper_limits", test_r2_shaper_limits},
       {"r2_shaper_move", test_r2_shaper_move},
       {"r2_core_reset", test_r2_core_reset},
+      {"r2_gate_wrap", test_r2_gate_wrap},
   };
   return cases;
 }
