@@ -12,6 +12,8 @@ FORMAL_TASKS_egress_sched := bmc cover
 FORMAL_PROOFS := eg_queues async_fifo eg_refcount egress_sched
 FORMAL_TASKS_classifier := bmc cpu_burst cover
 FORMAL_PROOFS += classifier
+FORMAL_TASKS_eg_reader := prove cover
+FORMAL_PROOFS += eg_reader
 
 # Proofs that fail on the current design, listed in the README's known issues. They still
 # run, and their failure is reported without failing the target.
@@ -55,6 +57,9 @@ FORMAL_SIM_FILES_egress_sched = $(shell cat rtl/sched/kt_egress_sched.f) \
 	rtl/sched/kt_egress_sched_chk.sv
 FORMAL_SIM_FILES_classifier = $(shell cat rtl/classifier/kt_classifier.f) \
 	rtl/classifier/kt_classifier_chk.sv
+FORMAL_SIM_PROOFS += eg_reader
+FORMAL_SIM_FILES_eg_reader := rtl/common/kt_pkg.sv rtl/bm/kt_bm_eg_reader.sv \
+	rtl/bm/kt_bm_eg_reader_chk.sv
 
 # formal_sim(proof): one log per seed. A run passes only when the simulator exits cleanly
 # and the driver has reached its last cycle.

@@ -5,9 +5,9 @@ cover
 
 [options]
 one: mode bmc
-one: depth 20
+one: depth 22
 two: mode bmc
-two: depth 12
+two: depth 14
 cover: mode cover
 cover: depth 20
 

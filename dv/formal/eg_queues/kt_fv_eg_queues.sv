@@ -1,4 +1,4 @@
-// Formal harness of the descriptor queues, with two queues and a per-queue sequence scoreboard.
+// Formal harness of the descriptor queues, with two queues, picks that peek and pops at start.
 module kt_fv_eg_queues #(
     parameter int unsigned NUM_DESC = 4
 ) (
@@ -6,6 +6,10 @@ module kt_fv_eg_queues #(
     input logic rst_n,
     input logic append_request,
     input logic append_pick,
+    input logic pick_request,
+    input logic pick_pick,
+    input logic refuse_request,
+    input logic refuse_pick,
     input logic deq_request,
     input logic deq_pick
 );
@@ -21,6 +25,8 @@ module kt_fv_eg_queues #(
   logic                                  append_valid;
   logic [kt_pkg::QUEUE_W-1:0]            append_queue;
   logic [          SEQ_W-1:0]            append_desc;
+  logic                                  pick_valid;
+  logic                                  refuse_valid;
   logic                                  deq_valid;
   logic [kt_pkg::QUEUE_W-1:0]            deq_queue;
   logic [          SEQ_W-1:0]            deq_desc;
@@ -31,13 +37,20 @@ module kt_fv_eg_queues #(
   logic                                  desc_ready;
 
   // STIMULUS
-  // Appends and dequeues are free choices on queues 0 and 1, limited to what the scheduler
-  // and the enqueue engine may issue.
+  // Every queue has at most one picked frame, as the scheduler gives it. A pick peeks at a
+  // queue that reads non-empty, and the picked frame is then either refused, which leaves
+  // the queue alone, or started, which pops the queue at any later cycle. The pop is not
+  // gated by queue_nonempty, because the queue must be able to take it.
+  logic [    NUM_TRACKED-1:0]            picked_q;
+
   assign append_queue = kt_pkg::QUEUE_W'(append_pick);
-  assign deq_queue    = kt_pkg::QUEUE_W'(deq_pick);
+  assign deq_queue = kt_pkg::QUEUE_W'(deq_pick);
   assign tracked_nonempty = queue_nonempty[NUM_TRACKED-1:0];
   assign append_valid = append_request && desc_ready && (desc_free_count != '0);
-  assign deq_valid    = deq_request && tracked_nonempty[deq_pick];
+  assign pick_valid = pick_request && tracked_nonempty[pick_pick] && !picked_q[pick_pick];
+  assign refuse_valid = refuse_request && picked_q[refuse_pick] &&
+      !(deq_request && (deq_pick == refuse_pick));
+  assign deq_valid = deq_request && picked_q[deq_pick];
 
   kt_bm_eg_queues #(
       .NUM_PORTS(NUM_PORTS),
@@ -60,11 +73,15 @@ module kt_fv_eg_queues #(
 
   // SCOREBOARD
   // Every queue numbers its appends. The data of a descriptor is its number, so a dequeue
-  // must return exactly the oldest number not yet dequeued.
+  // must return exactly the oldest number not yet dequeued. A pick keeps the head it peeked,
+  // and a refusal keeps it as the head the queue must still show.
   seq_t appended_q[NUM_TRACKED];
   seq_t dequeued_q[NUM_TRACKED];
+  seq_t peeked_q[NUM_TRACKED];
   seq_t held[NUM_TRACKED];
   logic [NUM_TRACKED-1:0] refill_q;
+  logic [NUM_TRACKED-1:0] kept_q;  // refused, and not picked since
+  logic [NUM_TRACKED-1:0] again_q;  // picked again after a refusal
 
   assign append_desc = appended_q[append_pick];
 
@@ -77,6 +94,9 @@ module kt_fv_eg_queues #(
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       refill_q <= '0;
+      picked_q <= '0;
+      kept_q   <= '0;
+      again_q  <= '0;
       for (int queue = 0; queue < NUM_TRACKED; queue++) begin
         appended_q[queue] <= '0;
         dequeued_q[queue] <= '0;
@@ -90,6 +110,17 @@ module kt_fv_eg_queues #(
           dequeued_q[queue] <= dequeued_q[queue] + 1'b1;
         end
         refill_q[queue] <= deq_valid && (deq_pick == queue[0]) && (held[queue] >= seq_t'(2));
+        if (pick_valid && (pick_pick == queue[0])) begin
+          picked_q[queue] <= 1'b1;
+          kept_q[queue]   <= 1'b0;
+          again_q[queue]  <= kept_q[queue];
+          peeked_q[queue] <= queue_head[queue];
+        end else if (deq_valid && (deq_pick == queue[0])) begin
+          picked_q[queue] <= 1'b0;
+        end else if (refuse_valid && (refuse_pick == queue[0])) begin
+          picked_q[queue] <= 1'b0;
+          kept_q[queue]   <= 1'b1;
+        end
       end
     end
   end
@@ -116,6 +147,8 @@ module kt_fv_eg_queues #(
 `ifdef KT_FV_ONE_QUEUE
   always_comb begin
     assume final (!append_pick);
+    assume final (!pick_pick);
+    assume final (!refuse_pick);
     assume final (!deq_pick);
   end
 `endif
@@ -134,6 +167,7 @@ module kt_fv_eg_queues #(
       // order, no loss and no duplicate
       if (deq_valid) begin
         assert final (deq_desc == dequeued_q[deq_pick]);
+        assert final (deq_desc == peeked_q[deq_pick]);
       end
 
       // occupancy seen by the scheduler
@@ -147,6 +181,14 @@ module kt_fv_eg_queues #(
       end
       for (int queue = NUM_TRACKED; queue < NUM_QUEUES; queue++) begin
         assert final (!queue_nonempty[queue]);
+      end
+
+      // a picked or refused head stays the head until its pop
+      for (int queue = 0; queue < NUM_TRACKED; queue++) begin
+        if (picked_q[queue] || kept_q[queue]) begin
+          assert final (queue_nonempty[queue]);
+          assert final (queue_head[queue] == peeked_q[queue]);
+        end
       end
 
       // no descriptor leaks
@@ -165,6 +207,10 @@ module kt_fv_eg_queues #(
   assert property (@(posedge clk) disable iff (first_q)
       deq_valid |-> deq_desc == dequeued_q[deq_pick]);
 
+  a_pop_peeked :
+  assert property (@(posedge clk) disable iff (first_q)
+      deq_valid |-> deq_desc == peeked_q[deq_pick]);
+
   for (genvar queue = 0; queue < NUM_TRACKED; queue++) begin : g_tracked
     a_empty :
     assert property (@(posedge clk) disable iff (first_q)
@@ -177,6 +223,11 @@ module kt_fv_eg_queues #(
     a_head :
     assert property (@(posedge clk) disable iff (first_q)
         held[queue] != '0 && !refill_q[queue] |-> queue_head[queue] == dequeued_q[queue]);
+
+    a_picked_head_kept :
+    assert property (@(posedge clk) disable iff (first_q)
+        picked_q[queue] || kept_q[queue] |->
+        queue_nonempty[queue] && queue_head[queue] == peeked_q[queue]);
 
     a_held_range :
     assert property (@(posedge clk) disable iff (first_q) held[queue] <= seq_t'(NUM_DESC));
@@ -199,6 +250,10 @@ module kt_fv_eg_queues #(
       cover (desc_free_count == '0);
       cover (u_queues.u_free.ring_data_valid_q);
       cover (append_valid && (append_pick == 1'b0) && (appended_q[0] == seq_t'(2 * NUM_DESC)));
+      cover (pick_valid && kept_q[pick_pick] && (held[pick_pick] == 1));
+      cover (deq_valid && append_valid && (deq_pick == append_pick) && (held[deq_pick] == 1) &&
+             again_q[deq_pick]);
+      cover (refuse_valid && deq_valid && (refuse_pick != deq_pick));
     end
   end
 

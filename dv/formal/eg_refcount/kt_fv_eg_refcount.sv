@@ -7,13 +7,20 @@ module kt_fv_eg_refcount #(
     input logic                         rst_n,
     input logic                         read_request,
     input logic [$clog2(NUM_CELLS)-1:0] read_cell,
-    input logic [                  3:0] read_fanout
+    input logic [                  3:0] read_fanout,
+    input logic [                  1:0] read_kind
 );
 
   localparam int unsigned CELL_ID_W = $clog2(NUM_CELLS);
 
   typedef logic [3:0] count_t;
   typedef logic [CELL_ID_W-1:0] cell_t;
+
+  // Kinds of read as the egress pipeline issues them. A tentative read belongs to a frame
+  // that its sink has not started yet and may still refuse, so it never reaches the counts.
+  localparam logic [1:0] KIND_DATA = 2'd0;
+  localparam logic [1:0] KIND_COUNT_ONLY = 2'd1;
+  localparam logic [1:0] KIND_TENTATIVE = 2'd2;
 
   logic  read_valid;
   logic  free_valid;
@@ -35,7 +42,9 @@ module kt_fv_eg_refcount #(
 
   // CELL MODEL
   // A cell belongs to one frame from its first read until it is freed. Every reader of the
-  // frame reads it once with the frame's fan-out, and the cell is not read again until freed.
+  // frame counts it once with the frame's fan-out, by a data read or, for a cell it read
+  // while its frame was tentative, by a count-only read. The cell is not read again until
+  // freed. Tentative reads come at any time before the last counted read and count nothing.
   count_t fanout_q[NUM_CELLS];
   count_t reads_q[NUM_CELLS];
   logic [NUM_CELLS-1:0] retiring_q;
@@ -45,17 +54,38 @@ module kt_fv_eg_refcount #(
   logic expect2_q;
   cell_t expect2_cell_q;
 
-  assign read_valid = read_request && ready;
-  assign last_read  = read_valid && (reads_q[read_cell] + 1'b1 == read_fanout);
+  logic tentative_read;
+
+  assign read_valid = read_request && ready && (read_kind != KIND_TENTATIVE);
+  assign tentative_read = read_request && ready && (read_kind == KIND_TENTATIVE);
+  assign last_read = read_valid && (reads_q[read_cell] + 1'b1 == read_fanout);
 
   always_comb begin
     if (rst_n && read_request) begin
       assume final ((read_fanout != '0) && (read_fanout <= count_t'(MAX_FANOUT)));
       assume final (!retiring_q[read_cell]);
+      assume final (read_kind != 2'd3);
       if (reads_q[read_cell] != '0) begin
         assume final (read_fanout == fanout_q[read_cell]);
       end
+      // a unicast held cell is freed by the reader, not counted
+      if (read_kind == KIND_COUNT_ONLY) begin
+        assume final (read_fanout != count_t'(1));
+      end
     end
+  end
+
+  // The count that a counted read must find is the number of counted reads before it.
+  logic   stage_q;
+  count_t stage_reads_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_q <= 1'b0;
+    end else begin
+      stage_q <= read_valid && (read_fanout != count_t'(1));
+    end
+    stage_reads_q <= reads_q[read_cell];
   end
 
   always_ff @(posedge clk) begin
@@ -81,6 +111,22 @@ module kt_fv_eg_refcount #(
       expect1_cell_q <= read_cell;
       expect2_q      <= expect1_q;
       expect2_cell_q <= expect1_cell_q;
+    end
+  end
+
+  // A cell read while tentative, for the cover of its later free.
+  logic [NUM_CELLS-1:0] seen_tentative_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seen_tentative_q <= '0;
+    end else begin
+      if (tentative_read && (reads_q[read_cell] != '0)) begin
+        seen_tentative_q[read_cell] <= 1'b1;
+      end
+      if (free_valid) begin
+        seen_tentative_q[free_cell] <= 1'b0;
+      end
     end
   end
 
@@ -120,6 +166,9 @@ module kt_fv_eg_refcount #(
         assert final (free_cell == expect2_cell_q);
         assert final (retiring_q[free_cell]);
       end
+      if (stage_q) begin
+        assert final (u_refcount.old_count == stage_reads_q);
+      end
     end
   end
 
@@ -132,6 +181,10 @@ module kt_fv_eg_refcount #(
   a_free_cell :
   assert property (@(posedge clk) disable iff (first_q)
       free_valid |-> free_cell == expect2_cell_q && retiring_q[free_cell]);
+
+  a_count_is_reads :
+  assert property (@(posedge clk) disable iff (first_q)
+      stage_q |-> u_refcount.old_count == stage_reads_q);
 `endif
 
   // COVERAGE
@@ -140,6 +193,8 @@ module kt_fv_eg_refcount #(
       cover (read_valid && u_refcount.stage_valid_q && (u_refcount.stage_cell_q == read_cell) &&
              (read_fanout == count_t'(MAX_FANOUT)));
       cover (free_valid && (fanout_q[free_cell] == count_t'(MAX_FANOUT)));
+      cover (read_valid && (read_kind == KIND_COUNT_ONLY) && last_read);
+      cover (free_valid && seen_tentative_q[free_cell] && (fanout_q[free_cell] != count_t'(1)));
     end
   end
 

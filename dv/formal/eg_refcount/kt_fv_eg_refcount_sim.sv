@@ -9,6 +9,7 @@ module kt_fv_eg_refcount_sim;
   logic                         read_request;
   logic [$clog2(NUM_CELLS)-1:0] read_cell;
   logic [                  3:0] read_fanout;
+  logic [                  1:0] read_kind;
 
   kt_fv_eg_refcount #(
       .NUM_CELLS (NUM_CELLS),
@@ -18,7 +19,8 @@ module kt_fv_eg_refcount_sim;
       .rst_n       (rst_n),
       .read_request(read_request),
       .read_cell   (read_cell),
-      .read_fanout (read_fanout)
+      .read_fanout (read_fanout),
+      .read_kind   (read_kind)
   );
 
   initial begin
@@ -30,15 +32,17 @@ module kt_fv_eg_refcount_sim;
   // Every draw is made in one process, so the seed alone fixes the run. The draws change with
   // the clock edge, and the read is made legal from the harness's own cell model at every
   // moment: a cell between its last read and its free is not read, and a cell already read
-  // keeps its fan-out.
+  // keeps its fan-out. A count-only read is made a data read for a cell of fan-out 1.
   logic                         draw_request;
   logic [$clog2(NUM_CELLS)-1:0] draw_cell;
   logic [                  3:0] draw_fanout;
+  logic [                  1:0] draw_kind;
 
   assign read_cell = draw_cell;
   assign read_request = draw_request && !u_harness.retiring_q[draw_cell];
   assign read_fanout  = (u_harness.reads_q[draw_cell] != '0) ? u_harness.fanout_q[draw_cell] :
       draw_fanout;
+  assign read_kind = ((draw_kind == 2'd1) && (read_fanout == 4'd1)) ? 2'd0 : draw_kind;
 
   initial begin
     int unsigned seed;
@@ -51,6 +55,7 @@ module kt_fv_eg_refcount_sim;
     draw_request = 1'b0;
     draw_cell    = '0;
     draw_fanout  = 4'd1;
+    draw_kind    = 2'd0;
     read_percent = 50;
     for (int cycle = 0; cycle < cycles; cycle++) begin
       @(posedge clk);
@@ -61,6 +66,7 @@ module kt_fv_eg_refcount_sim;
       draw_request <= $urandom_range(99, 0) < read_percent;
       draw_cell    <= $clog2(NUM_CELLS)'($urandom);
       draw_fanout  <= 4'($urandom_range(MAX_FANOUT, 1));
+      draw_kind    <= 2'($urandom_range(2, 0));
     end
     $display("TEST PASSED seed %0d, %0d cycles", seed, cycles);
     $finish;
