@@ -1355,6 +1355,296 @@ bool test_r2_gate_wrap(Harness& h) {
   return h.errors() == 0;
 }
 
+// MARKING BY A TIMED APPLY WHILE A FRAME IS CUT
+// A class-3 frame of port 0 is cut by MM_CTL HOLD and waits to resume while a timed apply
+// moves class 3 from preemptable to express. The queue shows WAITING and is not served by
+// the eMAC stream until the cut frame has finished after HOLD falls, and its next frames
+// leave express and in order.
+
+bool test_r2_marking_waiting(Harness& h) {
+  const std::string test = "r2 marking waiting";
+  if (!setup(h, true)) return false;
+  const unsigned tclass = 3;
+  const unsigned queue = 8 * EGRESS + tclass;
+  const uint8_t new_express = static_cast<uint8_t>(0x80 | (1u << tclass));
+  Sent sent;
+
+  // The long frame, then four short ones of the same class
+  uint64_t long_id = send_class(h, sent, 1, EGRESS, tclass, 1500);
+  std::vector<uint64_t> short_ids;
+  for (unsigned index = 0; index < 4; ++index)
+    short_ids.push_back(send_class(h, sent, 1, EGRESS, tclass, 300));
+  PortSide& side = h.side(EGRESS);
+  if (!h.run_until([&] { return side.pins.in_mpacket(); }, 20000)) {
+    h.error("the class-3 frame never reached the pins");
+    return false;
+  }
+  h.run_ns(150);
+  h.write(sched(KT_SCHED_MM_CTL(EGRESS)), KT_SCHED_MM_CTL_HOLD);
+  h.run_ns(1000);
+  if (!side.pins.pmac_open() || side.pins.in_mpacket())
+    h.error("the class-3 frame was not cut and held by HOLD");
+
+  // Class 3 turns express at a timed apply while the cut frame waits
+  regs::express_queues(h, EGRESS, new_express);
+  uint64_t apply_time = ptp_ns(h) + 3000;
+  h.write(host(KT_HOST_APPLY_TIME_NS), static_cast<uint32_t>(apply_time % NS_PER_SECOND));
+  h.write(host(KT_HOST_APPLY_TIME_SEC_LO), static_cast<uint32_t>(apply_time / NS_PER_SECOND));
+  h.write(host(KT_HOST_APPLY_TIME_SEC_HI), 0);
+  h.write(host(KT_HOST_CFG_APPLY), KT_HOST_CFG_APPLY_ARM);
+  expect_read(h, "APPLY_STATUS armed", host(KT_HOST_APPLY_STATUS), KT_HOST_APPLY_STATUS_TIMED_ARMED);
+  uint32_t before = h.read(sched(KT_SCHED_QUEUE_STATUS(queue)));
+  run_to(h, apply_time + 500);
+  expect_read(h, "APPLY_STATUS after the apply", host(KT_HOST_APPLY_STATUS), 0);
+  expect_read(h, "QUEUE_MODE after the apply", sched(KT_SCHED_QUEUE_MODE(EGRESS)),
+              static_cast<uint8_t>(~new_express));
+
+  // An express frame of class 7 still passes while HOLD stands
+  uint64_t express_id = send_class(h, sent, 2, EGRESS, 7, 200);
+  std::vector<uint32_t> waiting;
+  for (unsigned read = 0; read < 4; ++read) {
+    h.run_ns(1500);
+    waiting.push_back(h.read(sched(KT_SCHED_QUEUE_STATUS(queue))));
+  }
+  unsigned class_out = class_frames(h, EGRESS, tclass);
+  bool express_out = false;
+  for (const EgressRecord& record : h.egress_log()) express_out |= record.id == express_id;
+  std::printf("%s: QUEUE_STATUS of class 3 0x%x before the apply, 0x%x to 0x%x while the cut "
+              "frame waits\n",
+              test.c_str(), before, waiting.front(), waiting.back());
+  uint32_t want = KT_SCHED_QUEUE_STATUS_NONEMPTY | KT_SCHED_QUEUE_STATUS_WAITING |
+                  (300u << KT_SCHED_QUEUE_STATUS_HEAD_LEN_SHIFT);
+  expect_value(h, "QUEUE_STATUS of class 3 before the apply", before,
+               KT_SCHED_QUEUE_STATUS_NONEMPTY | (300u << KT_SCHED_QUEUE_STATUS_HEAD_LEN_SHIFT));
+  for (uint32_t read : waiting) expect_value(h, "QUEUE_STATUS of class 3 while the cut frame waits", read, want);
+  if (class_out != 0) h.error("a class-3 frame left while the cut frame waited under HOLD");
+  if (!express_out) h.error("the class-7 express frame did not pass HOLD");
+
+  // HOLD falls, the cut frame finishes, then the queue is served express
+  h.write(sched(KT_SCHED_MM_CTL(EGRESS)), 0);
+  bool finished = h.run_until(
+      [&] {
+        for (const EgressRecord& record : h.egress_log())
+          if (record.id == long_id) return true;
+        return false;
+      },
+      20000);
+  if (!finished) h.error("the cut frame did not finish after HOLD fell");
+  h.model().port(EGRESS).express_classes = new_express;
+  h.drain(50000);
+  h.run_ns(200);
+  expect_read(h, "QUEUE_STATUS of class 3 after the drain", sched(KT_SCHED_QUEUE_STATUS(queue)), 0);
+
+  unsigned short_express = 0;
+  for (const EgressRecord& record : h.egress_log()) {
+    if (record.id == long_id && (record.express || record.fragments < 2))
+      h.error("the long frame was not a cut preemptable frame");
+    for (uint64_t id : short_ids) {
+      if (record.id != id) continue;
+      if (record.express) {
+        ++short_express;
+      } else {
+        h.error("class-3 frame " + hex(id) + " left preemptable after the marking changed");
+      }
+    }
+  }
+  std::printf("%s: %u of %zu class-3 frames after the cut one left express\n", test.c_str(),
+              short_express, short_ids.size());
+  if (short_express != short_ids.size()) h.error("not every later class-3 frame left express");
+  if (h.skipped() != 0) h.error(std::to_string(h.skipped()) + " frames lost");
+  return h.errors() == 0;
+}
+
+// STRICT PRIORITY AMONG OPEN GATES AND ELIGIBLE SHAPERS
+// On port 0, class 5 is open 10 us of every 20 us, class 4 is shaped to 2 Gb/s and class 3
+// is neither, all three backlogged on the pMAC stream. No frame of a lower class may start
+// while a higher class was surely eligible through the 600 ns before: frames waiting since
+// a microsecond before that, its gate open with room for its longest frame, and for class
+// 4 the model's credit at least 1,500 bits, which covers the design's lead on the pins.
+
+namespace {
+
+// Instant at which the last octet of each frame a partner sent reached the receive pins
+std::map<uint64_t, uint64_t> arrivals(Harness& h) {
+  std::map<uint64_t, uint64_t> found;
+  for (unsigned port = 0; port < h.ports(); ++port) {
+    const PortSide& side = h.side(port);
+    for (const MpacketInfo& mpacket : side.partner.tx.mpackets()) {
+      if (!mpacket.ended || mpacket.frame_id == 0) continue;
+      uint64_t word = mpacket.end_octet / 8;
+      if (word >= side.in_word_ps.size()) continue;
+      found[mpacket.frame_id] = side.in_word_ps[word] * FS_PER_PS + (mpacket.end_octet % 8) * OCTET_FS;
+    }
+  }
+  return found;
+}
+
+struct ClassLog {
+  std::vector<uint64_t> arrived;  // sorted, fs
+  std::vector<uint64_t> started;  // sorted, fs at the pins
+  std::vector<std::pair<uint64_t, unsigned>> wire;  // start, octets with overhead
+
+  static size_t count(const std::vector<uint64_t>& times, uint64_t upto) {
+    return static_cast<size_t>(std::upper_bound(times.begin(), times.end(), upto) - times.begin());
+  }
+  // A frame waits from a microsecond before from until to, by the pins' starts
+  bool backlogged(uint64_t from, uint64_t to) const {
+    return count(arrived, from - 1000 * FS_PER_NS) > count(started, to + 300 * FS_PER_NS);
+  }
+};
+
+ClassLog class_log(Harness& h, const std::map<uint64_t, uint64_t>& in, unsigned port, unsigned tclass) {
+  ClassLog log;
+  for (const EgressRecord& record : h.egress_log()) {
+    if (record.port != port || record.tclass != tclass) continue;
+    log.started.push_back(record.start_fs);
+    log.wire.push_back({record.start_fs, record.octets + MPACKET_OVERHEAD * record.fragments});
+    auto found = in.find(record.id);
+    log.arrived.push_back(found == in.end() ? record.start_fs : found->second);
+  }
+  std::sort(log.arrived.begin(), log.arrived.end());
+  std::sort(log.started.begin(), log.started.end());
+  return log;
+}
+
+// The model's credit after each core edge from first_edge, fed from the pins
+std::vector<int64_t> credit_trace(Harness& h, const ClassLog& log, const CbsSettings& settings,
+                                  uint64_t first_edge, uint64_t last_edge) {
+  std::vector<int64_t> credit;
+  CbsModel model(settings);
+  size_t frame = 0;
+  for (uint64_t edge = first_edge; edge <= last_edge; ++edge) {
+    uint64_t from = h.core_edge_fs(edge - 1);
+    uint64_t to = h.core_edge_fs(edge);
+    while (frame < log.wire.size() && log.wire[frame].first + log.wire[frame].second * OCTET_FS <= from)
+      ++frame;
+    unsigned octets = 0;
+    for (size_t index = frame; index < log.wire.size(); ++index) {
+      uint64_t start = log.wire[index].first;
+      if (start > to) break;
+      uint64_t low = start > from ? 0 : (from - start) / OCTET_FS + 1;
+      uint64_t high = std::min<uint64_t>(log.wire[index].second - 1, (to - start) / OCTET_FS);
+      if (high >= low) octets += static_cast<unsigned>(high - low + 1);
+    }
+    bool waiting = ClassLog::count(log.arrived, to) > ClassLog::count(log.started, to);
+    model.step(octets > 0, octets, waiting, true);
+    credit.push_back(model.credit());
+  }
+  return credit;
+}
+
+}  // namespace
+
+bool test_r2_priority(Harness& h) {
+  const std::string test = "r2 priority";
+  if (!setup(h, false)) return false;
+  if (!trace_present(h)) return false;
+  const unsigned gated = 5;
+  const unsigned shaped = 4;
+  const unsigned plain = 3;
+  CbsSettings settings = rate_settings(shaped, 2e9, 8000, -12000);
+  write_shaper(h, EGRESS, 0, settings);
+  regs::apply(h);
+  uint64_t apply_edge = h.core_cycles();
+
+  GclModel model;
+  GateList list;
+  list.base = round_up(ptp_ns(h) + 10000, 1000);
+  list.cycle = 20000;
+  const uint8_t closed = static_cast<uint8_t>(0xFF & ~(1u << gated));
+  list.entries = {entry(0xFF, GateOp::SetGates, 10000), entry(closed, GateOp::SetGates, 10000)};
+  arm_list(h, model, EGRESS, list);
+
+  const uint64_t span_ns = 100000;
+  struct Source {
+    unsigned port;
+    unsigned tclass;
+    size_t stored;
+    uint64_t spacing_ns;
+  };
+  const Source sources[] = {{1, gated, 1500, 2000}, {2, shaped, 500, 1400}, {3, plain, 200, 600}};
+  Sent sent;
+  for (const Source& source : sources) {
+    uint64_t ready = octet_after(h, source.port, 500);
+    for (uint64_t index = 0; index < span_ns / source.spacing_ns; ++index)
+      send_class(h, sent, source.port, EGRESS, source.tclass, source.stored,
+                 ready + index * source.spacing_ns * 1000 / OCTET_PS);
+  }
+  uint64_t begin_fs = h.now_fs();
+  h.run_ns(span_ns);
+  uint64_t end_fs = h.now_fs();
+  uint64_t last_edge = h.core_cycles();
+  AxilMaster::Access stop = access(h, true, sched(KT_SCHED_GATE_CTL(EGRESS)), KT_SCHED_GATE_CTL_STOP);
+  model.stop(edge_ns(h, stop.handshake_cycle + 1));
+  write_shaper(h, EGRESS, 0, CbsSettings());
+  regs::apply(h);
+  h.drain(1000000);
+  model.build(ptp_ns(h) + 100000);
+
+  std::map<uint64_t, uint64_t> in = arrivals(h);
+  ClassLog logs[8];
+  for (unsigned tclass : {gated, shaped, plain}) logs[tclass] = class_log(h, in, EGRESS, tclass);
+  std::vector<int64_t> credit = credit_trace(h, logs[shaped], settings, apply_edge + 1, last_edge);
+  const int64_t sure_credit = cbs_bits(1500);
+  const uint64_t look_fs = 600 * FS_PER_NS;
+  const uint64_t longest_ns = 112 + (1500 + 24) * 4 / 5 + 9 + 50;
+
+  auto gate_sure = [&](uint64_t from_fs, uint64_t to_fs) {
+    PtpUnits from = h.time_model().clock().at(from_fs);
+    if (!((model.gates_at(from) >> gated) & 1u)) return false;
+    uint64_t close = model.close_time(gated, from);
+    return close == SCHED_NEVER || fs_ns(h, to_fs) + longest_ns <= close;
+  };
+  auto shaper_sure = [&](uint64_t from_fs, uint64_t to_fs) {
+    uint64_t first = (from_fs - h.core_edge_fs(1)) / CORE_PERIOD_FS + 1;
+    uint64_t last = (to_fs - h.core_edge_fs(1)) / CORE_PERIOD_FS + 1;
+    if (first <= apply_edge + 1 || last > last_edge) return false;
+    for (uint64_t edge = first; edge <= last; ++edge)
+      if (credit[edge - apply_edge - 1] < sure_credit) return false;
+    return true;
+  };
+
+  unsigned checked = 0;
+  unsigned passed_gated = 0;
+  unsigned passed_shaped = 0;
+  unsigned counts[8] = {};
+  unsigned held_by_gate = 0;    // lower starts with class 5 waiting behind its gate or fit
+  unsigned held_by_credit = 0;  // class-3 starts with class 4 waiting for credit
+  for (const EgressRecord& record : h.egress_log()) {
+    if (record.port != EGRESS || record.start_fs < begin_fs + 5000 * FS_PER_NS ||
+        record.start_fs > end_fs)
+      continue;
+    ++counts[record.tclass];
+    if (record.tclass != shaped && record.tclass != plain) continue;
+    ++checked;
+    uint64_t from = record.start_fs - look_fs;
+    uint64_t to = record.start_fs;
+    bool gated_waits = logs[gated].backlogged(from, to);
+    bool shaped_waits = record.tclass == plain && logs[shaped].backlogged(from, to);
+    bool over_gated = gated_waits && gate_sure(from, to);
+    bool over_shaped = shaped_waits && shaper_sure(from, to);
+    held_by_gate += gated_waits && !over_gated;
+    held_by_credit += shaped_waits && !over_shaped;
+    if (over_gated && ++passed_gated <= 5)
+      h.error("class-" + std::to_string(record.tclass) + " frame " + hex(record.id) + " started at " +
+              std::to_string(fs_ns(h, to)) + " ns while class 5 was open, fitted and waiting");
+    if (over_shaped && ++passed_shaped <= 5)
+      h.error("class-3 frame " + hex(record.id) + " started at " + std::to_string(fs_ns(h, to)) +
+              " ns while shaped class 4 was eligible and waiting");
+  }
+  std::printf("%s: %u class-5, %u class-4 and %u class-3 frames, %u lower starts judged, %u with "
+              "class 5 waiting behind its gate, %u with class 4 waiting for credit, %u past an "
+              "open class 5, %u past an eligible class 4\n",
+              test.c_str(), counts[gated], counts[shaped], counts[plain], checked, held_by_gate,
+              held_by_credit, passed_gated, passed_shaped);
+  if (counts[gated] < 20 || counts[shaped] < 20 || counts[plain] < 20)
+    h.error("too few frames of a class to judge the order");
+  if (held_by_gate == 0 || held_by_credit == 0)
+    h.error("no lower start came while a higher class waited, so the order was not tested");
+  if (h.skipped() != 0) h.error(std::to_string(h.skipped()) + " frames lost");
+  return h.errors() == 0;
+}
+
 const std::vector<TestCase>& r2_test_cases() {
   static const std::vector<TestCase> cases = {
       {"r2_sched_registers", test_r2_sched_registers},
@@ -1363,6 +1653,8 @@ const std::vector<TestCase>& r2_test_cases() {
       {"r2_shaper_move", test_r2_shaper_move},
       {"r2_core_reset", test_r2_core_reset},
       {"r2_gate_wrap", test_r2_gate_wrap},
+      {"r2_marking_waiting", test_r2_marking_waiting},
+      {"r2_priority", test_r2_priority},
   };
   return cases;
 }

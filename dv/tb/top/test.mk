@@ -20,7 +20,7 @@ TOP_GATE_TESTS := gate_target gate_target_af3 gate_target_nopreempt gate_target_
 TOP_SHAPER_TESTS := shaper_rates shaper_rv2_5 strict_two_classes timed_apply
 # Release-2 registers, list shapes, shaper rules and a core reset in mid-schedule
 TOP_R2_TESTS := r2_sched_registers r2_gate_shapes r2_shaper_limits r2_shaper_move r2_core_reset \
-	r2_gate_wrap
+	r2_gate_wrap r2_marking_waiting r2_priority
 
 # Tests of the default build that CI runs
 TOP_TESTS := registers line_rate line_rate_preempt reassembly latency preempt_edges \
