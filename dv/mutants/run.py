@@ -10,6 +10,7 @@ import shutil
 import subprocess
 import signal
 import sys
+import threading
 import time
 
 COPIED = ["Makefile", "rtl", "dv", "tools", "include", "syn"]
@@ -142,6 +143,38 @@ def prove(row, root):
     return "proved equivalent" if result.returncode == 0 else "survived, proof failed"
 
 
+class Slots:
+    """Job slots of the make above: the one that its recipe holds, then tokens from its job
+    server. A row holds one while it runs, so the rows and the make of each row stay within
+    the -j of CI instead of adding one process per row."""
+
+    def __init__(self):
+        self.own = threading.Lock()
+        found = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
+        self.server = os.open(found.group(1), os.O_RDWR) if found else None
+
+    def take(self):
+        if self.own.acquire(blocking=False):
+            return None
+        if self.server is None:
+            return b""
+        return os.read(self.server, 1)
+
+    def give(self, token):
+        if token is None:
+            self.own.release()
+        elif token:
+            os.write(self.server, token)
+
+
+def run_in_slot(row, root, seconds, slots):
+    token = slots.take()
+    try:
+        return run(row, root, seconds)
+    finally:
+        slots.give(token)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
@@ -160,8 +193,9 @@ def main():
     root = pathlib.Path(args.build) / "mutants"
     root.mkdir(parents=True, exist_ok=True)
     failures = 0
+    slots = Slots()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, outcome in pool.map(lambda r: run(r, root, args.seconds), rows):
+        for row, outcome in pool.map(lambda r: run_in_slot(r, root, args.seconds, slots), rows):
             waived = row.get("waiver", "").strip()
             ok = outcome in ("killed", "proved equivalent") or (outcome == "survived" and waived)
             failures += 0 if ok else 1
