@@ -666,11 +666,11 @@ bool test_r2_gate_shapes(Harness& h) {
     arm_list(h, models[port], port, lists[port]);
   }
   run_to(h, base + 8000);
-  AxilMaster::Access second_default = access(h, true, sched(KT_SCHED_GATE_DEFAULT(3)), 0x5A);
-  models[3].set_default(edge_ns(h, second_default.handshake_cycle + 1), 0x5A);
+  AxilMaster::Access second_default = access(h, true, sched(KT_SCHED_GATE_DEFAULT(3)), 0xF5);
+  models[3].set_default(edge_ns(h, second_default.handshake_cycle + 1), 0xF5);
 
   // New guard band on port 5 by a timed apply in mid-cycle, away from any HOLD edge
-  uint64_t apply_time = lists[5].base + 20 * lists[5].cycle + 1500;
+  uint64_t apply_time = lists[5].base + 14 * lists[5].cycle + 1500;
   const uint32_t wide_guard = 900;
   h.write(sched(KT_SCHED_GUARD_BAND(5)), wide_guard);
   h.write(host(KT_HOST_APPLY_TIME_NS), static_cast<uint32_t>(apply_time % NS_PER_SECOND));
@@ -696,13 +696,15 @@ bool test_r2_gate_shapes(Harness& h) {
   }
 
   // A second list armed on port 3 while the first runs, then STOP cancels both, so the
-  // second never takes over, and GATE_DEFAULT again
-  run_to(h, lists[3].base + 3 * lists[3].cycle + 1000);
+  // second never takes over, and GATE_DEFAULT again. STOP comes in entry 0, whose open
+  // gates the default keeps open, because no fit check can foresee a STOP.
+  run_to(h, lists[3].base + 2 * lists[3].cycle + 200);
   write_list(h, 3, {entry(0x01, GateOp::SetGates, 1000), entry(0x02, GateOp::SetGates, 1000)});
-  set_base(h, 3, ptp_ns(h) + 10000, 2000, 2);
+  set_base(h, 3, ptp_ns(h) + 12000, 2000, 2);
   h.write(sched(KT_SCHED_GATE_CTL(3)), KT_SCHED_GATE_CTL_ARM);
   expect_value(h, "GATE_STATUS of port 3 with a list running and one armed",
                gate_status(h, 3) & (GATE_STATE | GATE_ERRORS), GATE_STATE);
+  run_to(h, lists[3].base + 3 * lists[3].cycle + 500);
   AxilMaster::Access stop = access(h, true, sched(KT_SCHED_GATE_CTL(3)), KT_SCHED_GATE_CTL_STOP);
   models[3].stop(edge_ns(h, stop.handshake_cycle + 1));
   expect_value(h, "GATE_STATUS of port 3 after STOP", gate_status(h, 3) & (GATE_STATE | GATE_ERRORS), 0);
@@ -710,7 +712,7 @@ bool test_r2_gate_shapes(Harness& h) {
   AxilMaster::Access third_default = access(h, true, sched(KT_SCHED_GATE_DEFAULT(3)), 0xFF);
   models[3].set_default(edge_ns(h, third_default.handshake_cycle + 1), 0xFF);
 
-  run_to(h, apply_time + 10 * lists[5].cycle);
+  run_to(h, apply_time + 6 * lists[5].cycle);
   uint64_t to_edge = h.core_cycles();
   h.drain(200000);
   h.record_pins(false);
