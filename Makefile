@@ -60,5 +60,13 @@ elab-switch:
 mutants:
 	python3 dv/mutants/run.py --units $(MUTANT_UNITS) --jobs $(JOBS) --build $(BUILD)
 
+# CI
+# CI names this goal first, so that the longest jobs start at once instead of behind the
+# short ones: test-top with its gate target runs, the coverage build of the whole switch
+# that its runs wait for, and the three proofs of over ten CPU-minutes each.
+.PHONY: long-first
+long-first: result-test-top $(COV_TOP_BIN) $(filter formal-async_fifo-reset \
+	formal-classifier-cpu_burst formal-async_fifo-start,$(FORMAL_TARGETS))
+
 clean:
 	rm -rf $(BUILD)
