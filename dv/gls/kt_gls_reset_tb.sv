@@ -5,6 +5,7 @@ module kt_gls_reset_tb;
 
   localparam int unsigned NUM_PORTS = 2;
   localparam int unsigned NUM_CELLS = 4096;
+  localparam int unsigned NUM_CLASSES = 8;
   localparam int unsigned RESET_CYCLES = 16;  // the specification asks for at least 8
   localparam int unsigned CHECK_CYCLES = 500;  // core cycles checked after reset
   localparam realtime CORE_HALF = 1.389;  // 360 MHz
@@ -51,6 +52,9 @@ module kt_gls_reset_tb;
   logic                       m_axis_cpu_tlast;
   logic                       s_axis_cpu_tready;
   logic                       irq;
+  logic                       pps;
+  logic [NUM_PORTS*NUM_CLASSES-1:0] sched_gates;
+  logic [        NUM_PORTS-1:0] sched_hold;
 
   // SWITCH
   // A netlist has its sizes built in and takes no parameters.
@@ -101,7 +105,10 @@ module kt_gls_reset_tb;
       .s_axis_cpu_tdata (64'd0),
       .s_axis_cpu_tkeep (8'd0),
       .s_axis_cpu_tlast (1'b0),
-      .irq              (irq)
+      .irq              (irq),
+      .pps              (pps),
+      .sched_gates      (sched_gates),
+      .sched_hold       (sched_hold)
   );
 
   // HANDSHAKE FLOP STARTS
@@ -155,6 +162,9 @@ module kt_gls_reset_tb;
         miss("s_axis_cpu_tready", $sformatf("%b", s_axis_cpu_tready));
       end
       if ($isunknown(irq)) miss("irq", $sformatf("%b", irq));
+      if ($isunknown(pps)) miss("pps", $sformatf("%b", pps));
+      if ($isunknown(sched_gates)) miss("sched_gates", $sformatf("%b", sched_gates));
+      if ($isunknown(sched_hold)) miss("sched_hold", $sformatf("%b", sched_hold));
     end
   end
 
@@ -175,7 +185,9 @@ module kt_gls_reset_tb;
 
   initial begin
     #0.3;
-    start_unknown = $isunknown({xgmii_txc, irq, m_axis_cpu_tvalid, s_axis_cpu_tready});
+    start_unknown = $isunknown(
+        {xgmii_txc, irq, m_axis_cpu_tvalid, s_axis_cpu_tready, pps, sched_hold}
+    );
   end
 
   // SEQUENCE
