@@ -619,6 +619,80 @@ read edge -2 to +47 core cycles.
      - A list that uses every entry of a depth of 16, 64 or 256
      - Every entry seen in effect, no frame across a closed entry
 
+Commit at start
+---------------
+
+The commit-at-start tests (``dv/tb/top/kt_commit_tests.cpp``) make refusals happen on
+purpose. We hold a pMAC stream with the ``HOLD`` bit of ``MM_CTL`` while its gates are
+open, so its head frame is picked and fetched but cannot start. The preemptable gates are
+then closed, through ``GATE_DEFAULT`` or by a list, and HOLD falls, so the start check
+fails and the frame is refused. A refusal cannot be seen at the ports, so the tests check
+what it must leave behind. While no frame moves, ``FREE_CELLS``, ``FREE_DESC``,
+``RESERVED_DESC``, every ``PORT_CELLS`` and ``CLASS_CELLS``, and ``NONEMPTY`` and
+``HEAD_LEN`` of every queue must equal what the model still holds. A refused frame thus
+stays at the head of its queue, and its fetched cells are neither released nor freed,
+while the other copies of a multicast frame leave. Every test ends with the same registers
+at their idle values (``NUM_CELLS`` free cells and descriptors, nothing charged to any port
+or class), and the scoreboard's rules hold throughout, so every copy arrives once and in
+order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``commit_multicast``
+     - Ports 1 and 3 held while multicast (a static entry to ports 1 to 4) and broadcast
+       frames of 64 to 1,518 octets leave ports 2, 4 and 5. The held heads of classes 4, 3
+       and 2 are refused in turn, then every class together, then port 1 refuses while
+       port 3 sends the same copies.
+     - The buffer registers after every round, nothing sent through a closed gate, every
+       copy once
+   * - ``commit_all_ports``
+     - Every port held with four frames from every port (broadcast, unicast, multicast to
+       all). Lists with one base hold every port in a 4 us window whose end leaves the
+       preemptable gates closed for 15 us, so every held head is refused on the same
+       edge. Express frames pass through the window.
+     - The buffer registers before and after the refusals, the pins check of the gate
+       tests on every port, no loss
+   * - ``commit_link_down``
+     - Port 4 holds a picked frame and port 5 has refused its head when both partners send
+       local fault. Multicast to ports 2, 4 and 5 during the fault and after it.
+     - ``DROP`` reason 6 of each port equal to the frames it had queued, ``TX_ABORTS``
+       unchanged, the buffer registers idle once both ports are down, no loss after the
+       links return
+   * - ``commit_domain_resets``
+     - A receive reset of port 2 and transmit resets of port 3, each 1.5 us, asserted 0,
+       20 and 45 ns after the write that lets HOLD fall on a picked head whose gate is
+       closed. A read of the port's ``STATUS`` goes in with the first cycle after each
+       release.
+     - Drains and ``TX_ABORTS`` of the port add up to the frames it had queued, the read
+       answers OKAY, the buffer registers after each reset, the copies to the other port
+       delivered
+   * - ``commit_core_reset``
+     - Ports 1 and 4 refusing multicast frames and other ports busy with 1,500-octet
+       frames when the core is reset, with a read of ``ID`` in the first cycle after the
+       release
+     - The read answers with the identifier, the buffer registers idle after
+       ``INIT_DONE``, ``GATE_DEFAULT`` and ``MM_CTL`` at their reset values, no loss after
+       a new set-up
+   * - ``commit_fit_sweep``
+     - Ports 1 and 3 with every class express and ports 2 and 4 with classes 0 to 6
+       preemptable run one list, in which each class opens alone for 300 ns (classes 0
+       to 2) or 1,200 ns (3 to 6) and then every class opens for 6 us. Each class has
+       one frame waiting at its gate, one octet longer in every cycle, from 112 to 159 and
+       from 1,225 to 1,288 stored octets over the two pairs of ports.
+     - The pins check, each frame started in its own window or in the open entry of its
+       cycle, each side of every fit limit reached, and every frame that has at least
+       75 ns to spare when its gate opens started in its window
+
+The 75 ns of the sweep are 27 core cycles, the 24 of the start-to-next-frame loop
+(``doc/sched.rst``) that bound a pick and its fetch on an idle stream, and the three
+that the scheduler adds to ``E``. Spare time here is the window less ``TX_LEAD_NS``,
+9 ns and ``F(L)``, which is what the start check would see at the edge on which the
+gate opens.
+
 Builds and what CI runs
 -----------------------
 

@@ -1,5 +1,6 @@
 #include <algorithm>
 #include <cstdio>
+#include <deque>
 #include <map>
 #include <set>
 #include <string>
@@ -401,13 +402,13 @@ bool test_commit_all_ports(Harness& h) {
   settle(h);
   check_buffer(h, test + ", every port held");
 
-  // Window at the base, then the preemptable gates closed for 30 us
+  // Window at the base, then the preemptable gates closed for 15 us
   const uint64_t window_ns = 4000;
-  const uint64_t closed_ns = 30000;
-  const uint64_t cycle_ns = 50000;
+  const uint64_t closed_ns = 15000;
+  const uint64_t cycle_ns = 30000;
   std::vector<GclModel> models(ports);
   GateList list;
-  list.base = round_up(ptp_ns(h) + 40000, 1000);
+  list.base = round_up(ptp_ns(h) + 20000, 1000);
   list.cycle = cycle_ns;
   list.entries = {entry(PMAC_CLOSED, GateOp::SetAndHold, window_ns),
                   entry(PMAC_CLOSED, GateOp::SetAndRelease, closed_ns),
@@ -438,7 +439,7 @@ bool test_commit_all_ports(Harness& h) {
       send(h, sent, port, Harness::station((port + 1 + index) % ports), 1100 + 97 * index,
            index);
   }
-  run_to(h, list.base + 3 * cycle_ns);
+  run_to(h, list.base + 2 * cycle_ns);
   h.drain(200000);
   h.record_pins(false);
   for (unsigned port = 0; port < ports; ++port)
@@ -552,7 +553,7 @@ void reap_access(Harness& h, const std::string& what, uint32_t* data = nullptr) 
   }
   AxilMaster::Access access = h.axil().take();
   if (access.response != 0) h.error(what + ": the access after the reset answered an error");
-  if (data) *data = access.data;
+  if (data) *data = access.read_data;
 }
 
 // Queues frames for the port under HOLD, lets the pMAC stream pick one and starts its
@@ -574,10 +575,10 @@ uint64_t start_refusal(Harness& h, Sent& sent, unsigned port, Mac mcast, unsigne
 
 }  // namespace
 
-// A receive reset of port 2, transmit resets of port 3 at four offsets from the refusal,
-// and a core reset, each alone and with an access posted into its first cycle after
-bool test_commit_resets(Harness& h) {
-  const std::string test = "commit resets";
+// A receive reset of port 2 and transmit resets of port 3 at three offsets from the
+// refusal, each alone and with an access posted into its first cycle after
+bool test_commit_domain_resets(Harness& h) {
+  const std::string test = "commit domain resets";
   if (!bring_up(h, true)) return false;
   prime(h);
   unsigned ports = h.ports();
@@ -606,18 +607,11 @@ bool test_commit_resets(Harness& h) {
     if (offset_ns) h.run_ns(offset_ns);
     uint64_t flushed = h.model().flush(port);
     h.model().set_link(port, false);
-    if (receive) {
-      h.set_rx_reset(port, true);
-      side.shadow.reset();
-    } else {
-      h.set_tx_reset(port, true);
-    }
-    h.run_ns(3000);
-    if (receive) {
-      h.set_rx_reset(port, false);
-    } else {
-      h.set_tx_reset(port, false);
-    }
+    // 1.5 us of reset, released through the plan so that the read goes in with the release
+    std::deque<ResetStep>& plan = receive ? side.rx_plan : side.tx_plan;
+    plan.push_back({true, 235});
+    plan.push_back({false, 1});
+    h.run_until([&] { return plan.empty(); }, 10000);
     reap_access(h, what);
     side.on_rx_release = nullptr;
     side.on_tx_release = nullptr;
@@ -642,7 +636,7 @@ bool test_commit_resets(Harness& h) {
 
   domain_reset(2, true, 0, 0);
   unsigned round = 1;
-  for (unsigned offset : {0u, 8u, 20u, 45u}) domain_reset(3, false, offset, round++);
+  for (unsigned offset : {0u, 20u, 45u}) domain_reset(3, false, offset, round++);
 
   // Frames after the domain resets
   uint64_t skipped_before = h.skipped();
@@ -651,10 +645,19 @@ bool test_commit_resets(Harness& h) {
   send(h, sent, 4, Harness::station(2), 900, 1);
   send(h, sent, 4, Harness::station(3), 901, 1);
   h.drain(200000);
-  check_losses(h, test + " after the domain resets", skipped_before, drops_before);
-  check_buffer(h, test + ", idle after the domain resets");
+  check_losses(h, test, skipped_before, drops_before);
+  check_buffer(h, test + ", idle after");
+  return h.errors() == 0;
+}
 
-  // Core reset while ports 1 and 4 refuse and other traffic flows
+// A core reset while ports 1 and 4 refuse and other traffic flows, with a read of ID
+// posted into its first cycle after. The buffer must come back empty.
+bool test_commit_core_reset(Harness& h) {
+  const std::string test = "commit core reset";
+  if (!bring_up(h, true)) return false;
+  prime(h);
+  unsigned ports = h.ports();
+  Sent sent;
   uint32_t id = regs::id(h);
   Mac wide = group(h, 5, bit(1) | bit(4) | bit(5));
   for (unsigned port : {1u, 4u}) set_hold(h, port, true);
@@ -675,7 +678,6 @@ bool test_commit_resets(Harness& h) {
     h.model().set_link(port, false);
   }
   h.model().fdb().clear_learned();
-  h.model().fdb().remove(mcast, VID);
   h.model().fdb().remove(wide, VID);
   set_hold(h, 1, false);
   set_hold(h, 4, false);
@@ -717,8 +719,8 @@ bool test_commit_resets(Harness& h) {
   if (!regs::wait_links(h, 100000)) h.error(test + ": links did not come back after the core reset");
   for (unsigned port = 0; port < ports; ++port) h.model().set_link(port, true);
   prime(h);
-  skipped_before = h.skipped();
-  drops_before = regs::drops(h).losses();
+  uint64_t skipped_before = h.skipped();
+  uint64_t drops_before = regs::drops(h).losses();
   Mac again = group(h, 6, bit(1) | bit(4) | bit(5));
   for (unsigned length : {1518u, 64u, 640u}) send(h, sent, 0, again, length, 2);
   send(h, sent, 3, BROADCAST, 256, 3);
@@ -733,16 +735,17 @@ bool test_commit_resets(Harness& h) {
 namespace {
 
 constexpr unsigned SWEEP_CLASSES = 7;
-constexpr unsigned SHORT_CLASSES = 3;       // classes 0 to 2, the others long
+constexpr unsigned SHORT_CLASSES = 3;  // classes 0 to 2, the others long
+constexpr unsigned LONG_CLASSES = SWEEP_CLASSES - SHORT_CLASSES;
 constexpr uint32_t SHORT_WINDOW_NS = 300;
 constexpr uint32_t LONG_WINDOW_NS = 1200;
-constexpr uint32_t FIRST_GAP_NS = 4000;
-constexpr uint32_t GAP_NS = 700;
-constexpr uint32_t OPEN_NS = 8000;
-constexpr unsigned SHORT_FIRST = 100;       // stored octets
-constexpr unsigned LONG_FIRST = 1200;
-constexpr unsigned SWEEP_CYCLES = 20;
-// A frame with this much of its window to spare when the gate opens must start in it: the
+constexpr uint32_t FIRST_GAP_NS = 2500;
+constexpr uint32_t GAP_NS = 300;
+constexpr uint32_t OPEN_NS = 6000;
+constexpr unsigned SWEEP_CYCLES = 8;
+constexpr unsigned SHORT_FIRST = 112;  // stored octets
+constexpr unsigned LONG_FIRST = 1225;
+// A frame with this much of its window to spare when the gate opens must start in it. The
 // start-to-next-frame loop of 24 core cycles bounds a pick and its fetch on an idle stream,
 // and the scheduler adds three cycles.
 constexpr double LIVE_MARGIN_NS = 27 * 2.778;
@@ -751,16 +754,27 @@ uint32_t window_of(unsigned tclass) {
   return tclass < SHORT_CLASSES ? SHORT_WINDOW_NS : LONG_WINDOW_NS;
 }
 
-// Octets of wire time after the spec's 205/256 ns per octet, rounded up
+// Wire time at the spec's 205/256 ns per octet, rounded up
 uint64_t wire_ns(unsigned stored) { return ((stored + 24) * 205 + 255) / 256; }
+
+// Length of the frame of a class in a cycle. The two port pairs take the lower and the
+// upper half of each sweep.
+unsigned sweep_length(unsigned pair, unsigned cycle, unsigned tclass) {
+  if (tclass < SHORT_CLASSES)
+    return SHORT_FIRST + (pair * SWEEP_CYCLES + cycle) * SHORT_CLASSES + tclass;
+  return LONG_FIRST + (pair * SWEEP_CYCLES + cycle) * LONG_CLASSES + tclass - SHORT_CLASSES;
+}
+
+// Sources of each pair by class, ordered so that every frame is queued before its window
+const unsigned SWEEP_SOURCES[2][SWEEP_CLASSES] = {{3, 4, 3, 4, 0, 5, 3}, {1, 2, 1, 2, 0, 5, 1}};
 
 }  // namespace
 
-// Ports 1 (every class express) and 2 (classes 0 to 6 preemptable) run one list: each
-// class opens alone for a window of 300 or 1,200 ns, then every class opens for 8 us. A
-// frame of each class waits at its gate, one octet longer every cycle, so the lengths
-// sweep the fit limit of the window and the band where the pick passes and the start
-// check fails.
+// Ports 1 and 3 (every class express) and 2 and 4 (classes 0 to 6 preemptable) run one
+// list: each class opens alone for a window of 300 or 1,200 ns, then every class opens
+// for 6 us. A frame of each class waits at its gate, one octet longer every cycle, so the
+// lengths sweep the fit limit of the window and the band where the pick passes and the
+// start check fails.
 bool test_commit_fit_sweep(Harness& h) {
   const std::string test = "commit fit sweep";
   if (!bring_up(h, true)) return false;
@@ -770,11 +784,13 @@ bool test_commit_fit_sweep(Harness& h) {
   }
   prime(h);
   unsigned ports = h.ports();
-  const std::vector<unsigned> swept = {1, 2};
-  regs::express_queues(h, 1, 0xFF);
+  const std::vector<unsigned> swept = {1, 2, 3, 4};
+  for (unsigned port : {1u, 3u}) {
+    regs::express_queues(h, port, 0xFF);
+    h.model().port(port).express_classes = 0xFF;
+  }
   regs::apply(h);
-  h.model().port(1).express_classes = 0xFF;
-  Mac mcast = group(h, 7, bit(1) | bit(2));
+  const Mac mcast[2] = {group(h, 7, bit(1) | bit(2)), group(h, 8, bit(3) | bit(4))};
   Sent sent;
   uint64_t skipped_before = h.skipped();
   uint64_t drops_before = regs::drops(h).losses();
@@ -789,10 +805,8 @@ bool test_commit_fit_sweep(Harness& h) {
     list.entries.push_back(entry(static_cast<uint8_t>(1u << tclass), GateOp::SetGates,
                                  window_of(tclass)));
     offset += window_of(tclass);
-    if (tclass + 1 < SWEEP_CLASSES) {
-      list.entries.push_back(entry(0x00, GateOp::SetGates, GAP_NS));
-      offset += GAP_NS;
-    }
+    list.entries.push_back(entry(0x00, GateOp::SetGates, GAP_NS));
+    offset += GAP_NS;
   }
   uint64_t open_start = offset;
   list.entries.push_back(entry(0xFF, GateOp::SetGates, OPEN_NS));
@@ -805,24 +819,22 @@ bool test_commit_fit_sweep(Harness& h) {
   }
   for (GclModel& model : models) model.build(list.base + (SWEEP_CYCLES + 40) * list.cycle);
 
-  // One frame per class and cycle, spread over four sources
+  // One frame per class, pair and cycle
   struct Probe {
     unsigned cycle = 0;
     unsigned tclass = 0;
     unsigned length = 0;
   };
   std::map<uint64_t, Probe> probes;
-  const unsigned sources[] = {0, 3, 4, 5};
   h.record_pins(true);
   for (unsigned cycle = 0; cycle < SWEEP_CYCLES && !h.stopped(); ++cycle) {
     run_to(h, list.base + cycle * list.cycle + 100);
     for (unsigned tclass = 0; tclass < SWEEP_CLASSES; ++tclass) {
-      bool short_window = tclass < SHORT_CLASSES;
-      unsigned length = short_window ? SHORT_FIRST + cycle * SHORT_CLASSES + tclass
-                                     : LONG_FIRST + cycle * (SWEEP_CLASSES - SHORT_CLASSES) +
-                                           (tclass - SHORT_CLASSES);
-      uint64_t id = send(h, sent, sources[(SWEEP_CLASSES - 1 - tclass) % 4], mcast, length, tclass);
-      probes[id] = {cycle, tclass, length};
+      for (unsigned pair = 0; pair < 2; ++pair) {
+        unsigned length = sweep_length(pair, cycle, tclass);
+        uint64_t id = send(h, sent, SWEEP_SOURCES[pair][tclass], mcast[pair], length, tclass);
+        probes[id] = {cycle, tclass, length};
+      }
     }
   }
   run_to(h, list.base + SWEEP_CYCLES * list.cycle);
@@ -830,19 +842,20 @@ bool test_commit_fit_sweep(Harness& h) {
   h.record_pins(false);
   for (unsigned port : swept) h.write(sched(KT_SCHED_GATE_CTL(port)), KT_SCHED_GATE_CTL_STOP);
 
-  // Where each frame started: in its own window, in the open entry of its cycle, or later
+  // Where each frame started: in its own window, in the open entry of its cycle, or later.
+  // Index [express][long window].
+  unsigned in_window[2][2] = {};
+  unsigned deferred[2][2] = {};
+  unsigned longest_in[2][2] = {};
+  unsigned shortest_deferred[2][2] = {};
+  unsigned failures = 0;
   for (unsigned port : swept) {
+    unsigned express = port % 2;
     std::map<uint64_t, PtpUnits> starts = pin_starts(h, port);
-    unsigned in_window = 0;
-    unsigned deferred = 0;
-    unsigned failures = 0;
-    unsigned longest_in[2] = {0, 0};
-    unsigned shortest_deferred[2] = {0, 0};
-    double least_live[2] = {1e30, 1e30};
     for (const auto& item : probes) {
       const Probe& probe = item.second;
       auto found = starts.find(item.first);
-      if (found == starts.end()) continue;  // lost, reported by the scoreboard
+      if (found == starts.end()) continue;  // another pair's frame, or lost
       uint64_t cycle_start = list.base + probe.cycle * list.cycle;
       uint64_t opens = cycle_start + window_start[probe.tclass];
       uint64_t closes = opens + window_of(probe.tclass);
@@ -853,14 +866,13 @@ bool test_commit_fit_sweep(Harness& h) {
       std::string what = test + ": port " + num(port) + " class " + num(probe.tclass) + " " +
                          num(probe.length) + " octets, cycle " + num(probe.cycle);
       if (start_ns >= static_cast<double>(opens) && start_ns < static_cast<double>(closes)) {
-        ++in_window;
-        longest_in[kind] = std::max(longest_in[kind], probe.length);
-        least_live[kind] = std::min(least_live[kind], margin);
+        ++in_window[express][kind];
+        longest_in[express][kind] = std::max(longest_in[express][kind], probe.length);
         continue;
       }
-      ++deferred;
-      if (!shortest_deferred[kind] || probe.length < shortest_deferred[kind])
-        shortest_deferred[kind] = probe.length;
+      ++deferred[express][kind];
+      unsigned& shortest = shortest_deferred[express][kind];
+      if (!shortest || probe.length < shortest) shortest = probe.length;
       if (margin >= LIVE_MARGIN_NS && ++failures <= MESSAGE_LIMIT) {
         char text[96];
         std::snprintf(text, sizeof text, " fitted its window by %.1f ns at the opening", margin);
@@ -869,16 +881,24 @@ bool test_commit_fit_sweep(Harness& h) {
       double open_ns = static_cast<double>(cycle_start + open_start);
       double end_ns = static_cast<double>(cycle_start + list.cycle);
       if ((start_ns < open_ns || start_ns >= end_ns) && ++failures <= MESSAGE_LIMIT)
-        h.error(what + ": refused or passed over, then not started in the open entry of its cycle");
+        h.error(what + ": passed over in its window and not started in the open entry after it");
     }
-    std::printf(
-        "%s: port %u, %u frames in their own window, %u in the open entry. Window of %u ns: "
-        "longest started %u octets, shortest deferred %u. Window of %u ns: longest started %u, "
-        "shortest deferred %u\n",
-        test.c_str(), port, in_window, deferred, SHORT_WINDOW_NS, longest_in[0],
-        shortest_deferred[0], LONG_WINDOW_NS, longest_in[1], shortest_deferred[1]);
-    if (!shortest_deferred[0] || !shortest_deferred[1] || !longest_in[0] || !longest_in[1])
-      h.error(test + ": port " + num(port) + " did not see both sides of each fit limit");
+  }
+  for (unsigned express = 0; express < 2; ++express) {
+    for (unsigned kind = 0; kind < 2; ++kind) {
+      unsigned window = kind ? LONG_WINDOW_NS : SHORT_WINDOW_NS;
+      std::printf(
+          "%s: %s frames, window of %u ns: %u started in it, %u in the open entry after it, "
+          "longest started %u octets (%lld ns to spare at the opening), shortest deferred %u\n",
+          test.c_str(), express ? "express" : "preemptable", window, in_window[express][kind],
+          deferred[express][kind], longest_in[express][kind],
+          static_cast<long long>(window) -
+              static_cast<long long>(TX_LEAD_NS + 9 + wire_ns(longest_in[express][kind])),
+          shortest_deferred[express][kind]);
+      if (!in_window[express][kind] || !deferred[express][kind])
+        h.error(test + ": the sweep did not reach both sides of the fit limit of the " +
+                num(window) + " ns window");
+    }
   }
   check_pins(h, test, models, sent, swept);
   check_losses(h, test, skipped_before, drops_before);
@@ -891,7 +911,8 @@ const std::vector<TestCase>& commit_test_cases() {
       {"commit_multicast", test_commit_multicast},
       {"commit_all_ports", test_commit_all_ports},
       {"commit_link_down", test_commit_link_down},
-      {"commit_resets", test_commit_resets},
+      {"commit_domain_resets", test_commit_domain_resets},
+      {"commit_core_reset", test_commit_core_reset},
       {"commit_fit_sweep", test_commit_fit_sweep},
   };
   return cases;

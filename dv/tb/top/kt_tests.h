@@ -20,6 +20,7 @@ bool bring_up(Harness& h, bool preempt);
 const std::vector<TestCase>& time_test_cases();    // the time unit
 const std::vector<TestCase>& gate_test_cases();    // gate control lists and HOLD
 const std::vector<TestCase>& shaper_test_cases();  // shapers and strict priority
+const std::vector<TestCase>& commit_test_cases();  // commit at start
 const std::vector<TestCase>& r2_test_cases();      // release-2 registers, lists and shapers
 
 // Every test, in the order above
@@ -28,6 +29,7 @@ inline std::vector<TestCase> all_test_cases() {
   for (const TestCase& test : time_test_cases()) cases.push_back(test);
   for (const TestCase& test : gate_test_cases()) cases.push_back(test);
   for (const TestCase& test : shaper_test_cases()) cases.push_back(test);
+  for (const TestCase& test : commit_test_cases()) cases.push_back(test);
   for (const TestCase& test : r2_test_cases()) cases.push_back(test);
   return cases;
 }

@@ -5,6 +5,7 @@ TOP_MODEL_SOURCES := dv/model/switch/kt_switch_model.cpp \
 TOP_TB_SOURCES := $(TOP_DIR)/kt_tb_main.cpp $(TOP_DIR)/kt_harness.cpp $(TOP_DIR)/kt_tests.cpp \
 	$(TOP_DIR)/kt_time_tests.cpp $(TOP_DIR)/kt_gate_tests.cpp $(TOP_DIR)/kt_shaper_tests.cpp \
 	$(TOP_DIR)/kt_regs.cpp $(TOP_DIR)/kt_r2_tests.cpp
+TOP_TB_SOURCES += $(TOP_DIR)/kt_commit_tests.cpp
 TOP_HEADERS := $(wildcard $(TOP_DIR)/*.h dv/model/*/*.h include/*.h)
 TOP_RTL := $(shell cat rtl/kt_switch.f rtl/kt_switch_chk.f 2> /dev/null)
 TOP_INCLUDES := -I$(CURDIR)/$(TOP_DIR) -I$(CURDIR)/dv/model/switch -I$(CURDIR)/dv/model/mm \
@@ -29,6 +30,12 @@ TOP_TESTS := registers line_rate line_rate_preempt reassembly latency preempt_ed
 	thresholds traps corners verification port_registers host_registers verify_restart_sweep \
 	hold_final_sweep runt_burst time_registers time_pps time_rx_stamps time_two_step time_resets \
 	time_workload $(TOP_GATE_TESTS) $(TOP_SHAPER_TESTS) $(TOP_R2_TESTS)
+
+# Commit at start: multicast refused on some ports, refusals on every port at once, link down
+# and resets during refusals, gates closing at the fit limit
+TOP_COMMIT_TESTS := commit_multicast commit_all_ports commit_link_down commit_domain_resets \
+	commit_core_reset commit_fit_sweep
+TOP_TESTS += $(TOP_COMMIT_TESTS)
 
 # Tests that fail on the current design, listed in the README's known issues. They still
 # run, and their failure is reported without failing the target.
