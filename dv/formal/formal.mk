@@ -12,7 +12,7 @@ FORMAL_TASKS_egress_sched := bmc cover
 FORMAL_PROOFS := eg_queues async_fifo eg_refcount egress_sched
 FORMAL_TASKS_classifier := bmc cpu_burst cover
 FORMAL_PROOFS += classifier
-FORMAL_TASKS_eg_reader := prove cover
+FORMAL_TASKS_eg_reader := prove link cover link_cover
 FORMAL_PROOFS += eg_reader
 
 # Proofs that fail on the current design, listed in the README's known issues. They still

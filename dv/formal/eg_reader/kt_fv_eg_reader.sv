@@ -1,4 +1,4 @@
-// Formal harness of one stream reader, with a sink that starts or refuses and a model of held cells.
+// Formal harness of one stream reader, with a deciding sink and a model of held cells.
 module kt_fv_eg_reader #(
     parameter int unsigned CELL_ID_W  = 2,
     parameter int unsigned MAX_CELLS  = 4,
@@ -17,6 +17,7 @@ module kt_fv_eg_reader #(
     input logic                            free_grant_request,
     input logic                            pop_grant_request,
     input logic                            credit_request,
+    input logic                            port_down,
     input logic            [CELL_ID_W-1:0] link_cell
 );
 
@@ -115,7 +116,7 @@ module kt_fv_eg_reader #(
       .link_valid      (link_valid),
       .link_cell       (link_cell),
       .credit          (credit),
-      .port_down       (1'b0),
+      .port_down       (port_down),
       .in_flight       (in_flight),
       .abort_beat      (abort_beat)
   );
@@ -164,29 +165,46 @@ module kt_fv_eg_reader #(
       pop_grant_q   <= pop_grant;
       flight_q      <= {flight_q[1:0], grant};
       link_q        <= {link_q[1:0], data_grant && !read_last};
-      arrive_q      <= {arrive_q[2:0], data_grant};
+      arrive_q      <= {arrive_q[2:0], data_grant && !read_drain};
       sink_cells_q  <= sink_cells_q + SINK_W'(arrive_q[3]) - SINK_W'(credit);
     end
   end
 
+  // LINK STATE
+  logic          down_seen_q;
+  logic          link_drop;
+  logic          link_due_q;
+  logic          refuse_due_q;
+  logic          beat_q;  // the abort beat is at the sink
+  logic          sink_dropped_q;
+  logic          drain_q;
+  logic          drain_now;
+  logic          drain_exit;
+  logic          holds_frame;
+
   // FRAME MODEL
   // The open frame is the one picked last and not given back. The frame before it was
-  // popped and may still have reads left, which come first. The reader drops a refused
-  // frame a cycle before it reports it, so a pick can come with the report. Cells read while the open frame
-  // is not started are kept in read order, and those of a started frame are released.
+  // popped and may still have reads left, which come first. It stays when the open frame
+  // is given back, which a link drop can do before its reads. The reader drops a refused
+  // frame a cycle before it reports it, so a pick can come with the report. Cells read
+  // while the open frame is not started are kept in read order, and those of a started
+  // frame are released. A frame picked in drain mode counts as started at its pick.
   logic          open_q;  // picked and not given back
   logic          open_popped_q;
   logic          refuse_q;
   logic          open_read_q;  // first cell read, the sink may decide
   logic          open_start_q;  // the sink started it
   logic          open_refuse_q;  // the sink refused it
+  logic          open_drained_q;  // picked in drain mode
+  logic          open_link_back_q;  // a link-drop abort beat came while it was tentative
   left_t         open_left_q;
   logic    [3:0] open_fanout_q;
   tclass_t       open_class_q;
   left_t         prior_left_q;  // reads left of the frame before, already popped
+  logic          prior_fresh_q;  // the frame before has had no read, picked in drain mode
   logic    [3:0] prior_fanout_q;
   tclass_t       prior_class_q;
-  cell_t         held_q                                                          [HELD];
+  cell_t         held_q                                                                   [HELD];
   logic    [2:0] held_count_q;
   logic    [2:0] release_count_q;  // oldest held cells, of a started frame
   logic    [3:0] release_fanout_q;
@@ -202,35 +220,40 @@ module kt_fv_eg_reader #(
   logic    [3:0] owner_fanout;
   tclass_t       owner_class;
 
-  assign decide       = open_q && !open_popped_q && open_read_q && !open_start_q && !open_refuse_q;
-  assign start        = start_request && decide;
-  assign refuse       = refuse_request && !start_request && decide;
-  assign prior_read   = data_grant && (prior_left_q != '0);
-  assign open_read    = data_grant && (prior_left_q == '0);
+  assign decide       = open_q && !open_popped_q && open_read_q && !open_start_q &&
+      !open_refuse_q && !sink_dropped_q;
+  assign start = start_request && decide;
+  assign refuse = refuse_request && !start_request && decide;
+  assign prior_read = data_grant && (prior_left_q != '0);
+  assign open_read = data_grant && (prior_left_q == '0);
   assign release_read = grant && read_count_only;
   assign release_free = free_grant;
-  assign released     = release_read || release_free;
-  assign held_push    = open_read && !open_start_q;
-  assign owner_left   = prior_read ? prior_left_q : open_left_q;
+  assign released = release_read || release_free;
+  assign held_push = open_read && !open_start_q;
+  assign owner_left = prior_read ? prior_left_q : open_left_q;
   assign owner_fanout = prior_read ? prior_fanout_q : open_fanout_q;
-  assign owner_class  = prior_read ? prior_class_q : open_class_q;
+  assign owner_class = prior_read ? prior_class_q : open_class_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      open_q          <= 1'b0;
-      open_popped_q   <= 1'b0;
-      refuse_q        <= 1'b0;
-      open_read_q     <= 1'b0;
-      open_start_q    <= 1'b0;
-      open_refuse_q   <= 1'b0;
-      open_left_q     <= '0;
-      prior_left_q    <= '0;
-      held_count_q    <= '0;
-      release_count_q <= '0;
+      open_q           <= 1'b0;
+      open_popped_q    <= 1'b0;
+      refuse_q         <= 1'b0;
+      open_read_q      <= 1'b0;
+      open_start_q     <= 1'b0;
+      open_refuse_q    <= 1'b0;
+      open_drained_q   <= 1'b0;
+      open_link_back_q <= 1'b0;
+      open_left_q      <= '0;
+      prior_left_q     <= '0;
+      prior_fresh_q    <= 1'b0;
+      held_count_q     <= '0;
+      release_count_q  <= '0;
     end else begin
       // reads
       if (prior_read) begin
-        prior_left_q <= prior_left_q - 1'b1;
+        prior_left_q  <= prior_left_q - 1'b1;
+        prior_fresh_q <= 1'b0;
       end
       if (open_read) begin
         open_left_q <= open_left_q - 1'b1;
@@ -271,6 +294,9 @@ module kt_fv_eg_reader #(
       if (pop_grant) begin
         open_popped_q <= 1'b1;
       end
+      if (abort_beat && link_due_q && open_q && !open_start_q) begin
+        open_link_back_q <= 1'b1;
+      end
       if (refused) begin
         open_q       <= 1'b0;
         open_left_q  <= '0;
@@ -279,18 +305,64 @@ module kt_fv_eg_reader #(
 
       // a pick moves the popped frame before it to the prior slot
       if (load) begin
-        open_q         <= 1'b1;
-        open_popped_q  <= 1'b0;
-        open_read_q    <= 1'b0;
-        open_start_q   <= 1'b0;
-        open_refuse_q  <= 1'b0;
-        open_left_q    <= cells_of(load_len);
-        open_fanout_q  <= load_fanout;
-        open_class_q   <= load_queue_class;
-        prior_left_q   <= refused ? '0 : open_left_q - left_t'(open_read);
-        prior_fanout_q <= open_fanout_q;
-        prior_class_q  <= open_class_q;
+        open_q           <= 1'b1;
+        open_popped_q    <= 1'b0;
+        open_read_q      <= 1'b0;
+        open_start_q     <= drain_now;
+        open_refuse_q    <= 1'b0;
+        open_drained_q   <= drain_now;
+        open_link_back_q <= 1'b0;
+        open_left_q      <= cells_of(load_len);
+        open_fanout_q    <= load_fanout;
+        open_class_q     <= load_queue_class;
+        if (open_q && !refused) begin
+          prior_left_q   <= open_left_q - left_t'(open_read);
+          prior_fanout_q <= open_fanout_q;
+          prior_fresh_q  <= !open_read_q && !open_read;
+          prior_class_q  <= open_class_q;
+        end
       end
+    end
+  end
+
+  // LINK MODEL
+  // The reader sees the port go down once, owes an abort beat for a link drop or a
+  // refusal, and drains from the abort beat of a link drop until the port is up and it
+  // holds no frame, and a frame given back is gone in the cycle it is reported. The sink
+  // drops the frame at the beat and decides nothing after it.
+  assign link_drop = port_down && !down_seen_q;
+  assign holds_frame = (prior_left_q != '0) || (open_q && (open_left_q != '0) && !refused);
+  assign drain_exit  = drain_q && !link_due_q && !refuse_due_q && !beat_q && !port_down &&
+      !grant && !holds_frame;
+  assign drain_now = (abort_beat && link_due_q) || (drain_q && !drain_exit);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      down_seen_q    <= 1'b1;
+      link_due_q     <= 1'b0;
+      refuse_due_q   <= 1'b0;
+      beat_q         <= 1'b0;
+      sink_dropped_q <= 1'b0;
+      drain_q        <= 1'b1;
+    end else begin
+      down_seen_q <= port_down;
+      if (link_drop) begin
+        link_due_q <= 1'b1;
+      end else if (abort_beat) begin
+        link_due_q <= 1'b0;
+      end
+      if (refuse) begin
+        refuse_due_q <= 1'b1;
+      end else if (abort_beat) begin
+        refuse_due_q <= 1'b0;
+      end
+      beat_q <= abort_beat;
+      if (load) begin
+        sink_dropped_q <= 1'b0;
+      end else if (beat_q) begin
+        sink_dropped_q <= 1'b1;
+      end
+      drain_q <= drain_now;
     end
   end
 
@@ -313,6 +385,15 @@ module kt_fv_eg_reader #(
     start_q <= start_q >> 1;
   end
 
+  // The link stays up in the proof without link drops. The simulation drops it too.
+`ifndef KT_FV_SIM
+`ifndef KT_FV_LINK
+  always_comb begin
+    assume final (!port_down);
+  end
+`endif
+`endif
+
   always_comb begin
     if (first_q) begin
       assume final (!rst_n);
@@ -332,24 +413,28 @@ module kt_fv_eg_reader #(
       // one outcome per pick, the one the sink chose
       if (load) begin
         assert final (!open_q || open_popped_q || refused);
-        assert final (prior_left_q == '0);
+        assert final ((prior_left_q == '0) || !open_q || refused);
       end
       if (pop_grant) begin
         assert final (open_q && !open_popped_q && open_start_q);
         assert final (pop_class == open_class_q);
       end
       if (refused) begin
-        assert final (open_q && !open_popped_q && open_refuse_q);
+        assert final (open_q && !open_popped_q && !open_start_q);
+        assert final (open_refuse_q || open_link_back_q);
+      end
+      if (abort_beat) begin
+        assert final (link_due_q || refuse_due_q);
       end
 
       // reads stay inside their frame, and only reads of an unstarted frame are tentative
       if (data_grant) begin
-        assert final (!read_drain);
+        assert final (read_drain == drain_q);
         assert final (owner_left != '0);
         assert final (prior_read || open_q);
         assert final (prior_read || !open_refuse_q || refuse_q);
         assert final (read_tentative == (open_read && !open_start_q));
-        assert final (read_first == (open_read && !open_read_q));
+        assert final (read_first == (open_read ? !open_read_q : prior_fresh_q));
         assert final (read_last == (owner_left == left_t'(1)));
         assert final (read_fanout == owner_fanout);
         assert final (read_queue_class == owner_class);
@@ -383,7 +468,8 @@ module kt_fv_eg_reader #(
   // The properties above as concurrent assertions, which the simulator runs.
   a_pick_after_outcome :
   assert property (@(posedge clk) disable iff (first_q)
-      load |-> (!open_q || open_popped_q || refused) && (prior_left_q == '0));
+      load |-> (!open_q || open_popped_q || refused) &&
+      ((prior_left_q == '0) || !open_q || refused));
 
   a_pop_started :
   assert property (@(posedge clk) disable iff (first_q)
@@ -391,11 +477,15 @@ module kt_fv_eg_reader #(
 
   a_refused_refuse :
   assert property (@(posedge clk) disable iff (first_q)
-      refused |-> open_q && !open_popped_q && open_refuse_q);
+      refused |-> open_q && !open_popped_q && !open_start_q &&
+      (open_refuse_q || open_link_back_q));
+
+  a_abort_owed :
+  assert property (@(posedge clk) disable iff (first_q) abort_beat |-> link_due_q || refuse_due_q);
 
   a_read_in_frame :
   assert property (@(posedge clk) disable iff (first_q)
-      data_grant |-> !read_drain && (owner_left != '0) && (prior_read || open_q) &&
+      data_grant |-> (read_drain == drain_q) && (owner_left != '0) && (prior_read || open_q) &&
       (prior_read || !open_refuse_q || refuse_q));
 
   a_read_tentative :
@@ -404,7 +494,7 @@ module kt_fv_eg_reader #(
 
   a_read_fields :
   assert property (@(posedge clk) disable iff (first_q)
-      data_grant |-> (read_first == (open_read && !open_read_q)) &&
+      data_grant |-> (read_first == (open_read ? !open_read_q : prior_fresh_q)) &&
       (read_last == (owner_left == left_t'(1))) &&
       (read_fanout == owner_fanout) && (read_queue_class == owner_class));
 
@@ -452,6 +542,14 @@ module kt_fv_eg_reader #(
       cover (load && (prior_left_q != '0 || open_left_q != '0));
       cover (refused && overlap_q);
       cover (held_count_q == 3'(HELD));
+`ifdef KT_FV_LINK
+      cover (refused && open_link_back_q && !open_refuse_q);
+      cover (start && beat_q && link_due_q == 1'b0 && open_link_back_q);
+      cover (pop_grant && open_drained_q);
+      cover (data_grant && read_drain && prior_read);
+      cover (released && drain_q);
+      cover (load && !drain_now && (drain_q || link_due_q));
+`endif
     end
   end
 

@@ -16,6 +16,7 @@ module kt_fv_eg_reader_sim;
   logic                            free_grant_request;
   logic                            pop_grant_request;
   logic                            credit_request;
+  logic                            port_down;
   logic            [CELL_ID_W-1:0] link_cell;
 
   kt_fv_eg_reader #(
@@ -34,6 +35,7 @@ module kt_fv_eg_reader_sim;
       .free_grant_request(free_grant_request),
       .pop_grant_request (pop_grant_request),
       .credit_request    (credit_request),
+      .port_down         (port_down),
       .link_cell         (link_cell)
   );
 
@@ -41,16 +43,19 @@ module kt_fv_eg_reader_sim;
   int unsigned pops;
   int unsigned refusals;
   int unsigned releases;
+  int unsigned link_drops;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      pops     <= 0;
-      refusals <= 0;
-      releases <= 0;
+      pops       <= 0;
+      refusals   <= 0;
+      releases   <= 0;
+      link_drops <= 0;
     end else begin
-      pops     <= pops + int'(u_harness.pop_grant);
-      refusals <= refusals + int'(u_harness.refused);
-      releases <= releases + int'(u_harness.released);
+      pops       <= pops + int'(u_harness.pop_grant);
+      refusals   <= refusals + int'(u_harness.refused);
+      releases   <= releases + int'(u_harness.released);
+      link_drops <= link_drops + int'(u_harness.link_drop);
     end
   end
 
@@ -62,7 +67,8 @@ module kt_fv_eg_reader_sim;
   // STIMULUS
   // Every draw is made in this one process, so the seed alone fixes the run. The harness
   // keeps the input rules, so the draws are free. The rates change every 256 cycles, so
-  // the sink runs from starting every frame at once to refusing most of them late.
+  // the sink runs from starting every frame at once to refusing most of them late. The link
+  // drops about once in 500 cycles, for 2 to 200 cycles.
   initial begin
     int unsigned seed;
     int unsigned cycles;
@@ -70,6 +76,7 @@ module kt_fv_eg_reader_sim;
     int unsigned refuse_percent;
     int unsigned grant_percent;
     int unsigned credit_percent;
+    int unsigned down_cycles;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 5000;
     void'($urandom(seed));
@@ -86,6 +93,8 @@ module kt_fv_eg_reader_sim;
     pop_grant_request  = 1'b0;
     credit_request     = 1'b0;
     link_cell          = '0;
+    port_down          = 1'b0;
+    down_cycles        = 0;
     decide_percent     = 50;
     refuse_percent     = 30;
     grant_percent      = 50;
@@ -111,8 +120,15 @@ module kt_fv_eg_reader_sim;
       pop_grant_request  <= $urandom_range(99, 0) < 60;
       credit_request     <= $urandom_range(99, 0) < credit_percent;
       link_cell          <= CELL_ID_W'($urandom);
+      if (down_cycles != 0) begin
+        down_cycles = down_cycles - 1;
+      end else if ($urandom_range(499, 0) == 0) begin
+        down_cycles = $urandom_range(200, 2);
+      end
+      port_down <= down_cycles != 0;
     end
-    $display("%0d pops, %0d refusals, %0d held cells released", pops, refusals, releases);
+    $display("%0d pops, %0d refusals, %0d held cells released, %0d link drops", pops, refusals,
+             releases, link_drops);
     $display("TEST PASSED seed %0d, %0d cycles", seed, cycles);
     $finish;
   end
