@@ -100,10 +100,14 @@ $(eval $(call top_run,p6_c16384,line_rate_preempt_full,--sizes $(TOP_BUILD)/size
 
 # The gate target runs take about 16 CPU-minutes each, so make starts them first and they
 # end with the rest. A run that stops at its first failure (KT_FIRST_FAIL, as the mutants
-# run) takes them last instead, after the short runs that catch most faults.
+# run) takes them last instead. It starts with the register test and the first tests that
+# compare the port and CPU counters and run verification, where faults of port control and
+# the host show, so that few runs are started before one fails.
 TOP_LONG_TESTS := $(filter gate_target%,$(TOP_TESTS))
-TOP_SHORT_TESTS := $(filter-out $(TOP_LONG_TESTS),$(TOP_TESTS))
-TOP_ORDER := $(if $(KT_FIRST_FAIL),$(TOP_SHORT_TESTS) $(TOP_LONG_TESTS),$(TOP_LONG_TESTS) $(TOP_SHORT_TESTS))
+TOP_EARLY_TESTS := $(filter registers forwarding bad_repeater,$(TOP_TESTS))
+TOP_SHORT_TESTS := $(filter-out $(TOP_LONG_TESTS) $(TOP_EARLY_TESTS),$(TOP_TESTS))
+TOP_ORDER := $(if $(KT_FIRST_FAIL),$(TOP_EARLY_TESTS) $(TOP_SHORT_TESTS) $(TOP_LONG_TESTS), \
+	$(TOP_LONG_TESTS) $(TOP_EARLY_TESTS) $(TOP_SHORT_TESTS))
 TOP_CI_RUNS := $(addprefix $(TOP_BUILD)/p6_c16384/run/,$(addsuffix .ok,$(TOP_ORDER))) \
 	$(foreach seed,$(TOP_START_SEEDS),$(TOP_BUILD)/p6_c16384/run/smoke_seed$(seed).ok) \
 	$(TOP_BUILD)/p2_c4096/run/smoke.ok $(TOP_BUILD)/p8_c16384/run/smoke.ok \
