@@ -693,6 +693,35 @@ that the scheduler adds to ``E``. Spare time here is the window less ``TX_LEAD_N
 9 ns and ``F(L)``, which is what the start check would see at the edge on which the
 gate opens.
 
+These are the figures of the runs at the default size on seed 1 (``make test-top``, the run
+named by each test). Every run passed and took 54 to 92 s of processor time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+   * - ``commit_multicast``
+     - 24 copies (163 cells) held through five rounds of refusals with every buffer
+       register equal to the model, then every copy delivered once
+   * - ``commit_all_ports``
+     - 72 frames (255 cells) held on six ports before and after the common refusal, 96
+       frames checked at the pins without a failure
+   * - ``commit_link_down``
+     - 6 frames queued on each of ports 4 and 5, 6 drains counted on each, no
+       ``TX_ABORTS``
+   * - ``commit_domain_resets``
+     - 3 frames queued at each of the four resets and 3 drained each time, no
+       ``TX_ABORTS``, every read OKAY
+   * - ``commit_core_reset``
+     - ``ID`` read in the first cycle after the release, buffer registers idle after
+       ``INIT_DONE``
+   * - ``commit_fit_sweep``
+     - The longest frame started in its window had 38 ns to spare at the opening on the
+       express ports and 41 ns on the preemptable ports, for both window lengths, and the
+       next octet was deferred each time. 224 frames checked at the pins without a
+       failure.
+
 Builds and what CI runs
 -----------------------
 
