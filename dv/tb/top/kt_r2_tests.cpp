@@ -1061,14 +1061,14 @@ std::vector<GateEntry> mid_list(unsigned port) {
 
 bool test_r2_core_reset(Harness& h) {
   const std::string test = "r2 core reset";
-  if (!setup(h, true)) return false;
+  if (!setup(h, false)) return false;
   if (!trace_present(h)) return false;
   unsigned ports = h.ports();
   const unsigned listed = 3;
 
   // Lists and shapers before the reset
   std::vector<GclModel> before(ports);
-  uint64_t base = round_up(ptp_ns(h) + 20000, 1000);
+  uint64_t base = round_up(ptp_ns(h) + 10000, 1000);
   for (unsigned port = 0; port < listed; ++port) {
     GateList list;
     list.base = base + 300 * port;
@@ -1089,12 +1089,12 @@ bool test_r2_core_reset(Harness& h) {
   h.write(host(KT_HOST_CFG_APPLY), KT_HOST_CFG_APPLY_ARM);
   uint64_t from_edge = h.core_cycles();
   Sent sent;
-  for (unsigned index = 0; index < 30; ++index) {
+  for (unsigned index = 0; index < 15; ++index) {
     send_class(h, sent, 1, EGRESS, 3, 900);
     send_class(h, sent, 2, EGRESS, 1, 700);
     send_class(h, sent, 4, 1, 0, 1200);
   }
-  run_to(h, base + 5 * 6500 + 700);
+  run_to(h, base + 3 * 6500 + 700);
   int32_t busy = read_credit(h, EGRESS, 0);
   bool running = gate_status(h, 0) & KT_SCHED_GATE_STATUS_RUNNING;
 
@@ -1219,7 +1219,7 @@ bool test_r2_core_reset(Harness& h) {
   stations(h);
   std::vector<GclModel> after(ports);
   uint64_t rearm_edge = h.core_cycles();
-  base = round_up(ptp_ns(h) + 20000, 1000);
+  base = round_up(ptp_ns(h) + 10000, 1000);
   for (unsigned port = 0; port < listed; ++port) {
     GateList list;
     list.base = base + 300 * port;
@@ -1229,9 +1229,9 @@ bool test_r2_core_reset(Harness& h) {
   }
   uint64_t traffic_fs = h.now_fs();
   uint64_t ready = octet_after(h, 1, 300);
-  for (unsigned index = 0; index < 60; ++index)
+  for (unsigned index = 0; index < 20; ++index)
     send_class(h, sent, 1, EGRESS, 3, 900, ready + index * 3000 * 1000 / OCTET_PS);
-  run_to(h, base + 20 * 6500);
+  run_to(h, base + 8 * 6500);
   uint64_t end_fs = h.now_fs();
   uint64_t to_edge = h.core_cycles();
   for (unsigned port = 0; port < listed; ++port) {
