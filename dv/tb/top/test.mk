@@ -126,6 +126,14 @@ endef
 .PHONY: test-top test-top-sizes test-top-full
 $(eval $(call top_check,test-top,$(TOP_CI_RUNS)))
 
+# CI's make takes the runs as its own prerequisites rather than starting a second make for
+# them, because a second make gets only a share of the job slots and ran them two or three
+# at a time. The check and its messages are those of test-top.
+result-test-top: $(TOP_CI_RUNS)
+	@missing=0; for stamp in $^; do test -f $$stamp || missing=$$((missing + 1)); done; \
+	if [ $$missing -eq 0 ]; then echo "RESULT PASS test-top"; \
+	else echo "test-top: $$missing tests failed"; echo "RESULT FAIL test-top"; exit 1; fi
+
 # Outside CI: the remaining corner of the size range, 8 ports with 4,096 cells
 $(eval $(call top_check,test-top-sizes,$(TOP_SIZE_RUNS)))
 
