@@ -52,12 +52,16 @@ def run(row, root, seconds):
         return row, problem
     log = work / "mutant.log"
     with log.open("w") as handle:
-        # A caught fault only needs its first failing test, so the run stops there. Tests
-        # already started by a parallel make would otherwise run on, so the whole run is
-        # ended as soon as the log shows a failed test.
+        # A caught fault only needs its first failing test, so the run stops there. The
+        # row's make runs one job at a time on the slot that the row holds, without the -k
+        # and the job server of CI's make, so it starts nothing after the first failure.
+        # A recipe that runs several tests may go on, so the run is also ended as soon as
+        # the log shows a failed test.
+        environment = {name: value for name, value in os.environ.items()
+                       if name not in ("MAKEFLAGS", "MFLAGS")}
+        environment["KT_FIRST_FAIL"] = "1"
         process = subprocess.Popen(["make", "-C", str(work), row["test"], "JOBS=2"],
-                                   stdout=handle, stderr=subprocess.STDOUT,
-                                   env=dict(os.environ, KT_FIRST_FAIL="1"),
+                                   stdout=handle, stderr=subprocess.STDOUT, env=environment,
                                    start_new_session=True)
         waited = 0
         text = None
@@ -145,8 +149,8 @@ def prove(row, root):
 
 class Slots:
     """Job slots of the make above: the one that its recipe holds, then tokens from its job
-    server. A row holds one while it runs, so the rows and the make of each row stay within
-    the -j of CI instead of adding one process per row."""
+    server. A row holds one while it runs, so the rows stay within the -j of CI instead of
+    adding one process per row."""
 
     def __init__(self):
         self.own = threading.Lock()
