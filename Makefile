@@ -63,10 +63,12 @@ mutants:
 # CI
 # CI names this goal first, so that the longest jobs start at once instead of behind the
 # short ones: test-top with its gate target runs, the coverage build of the whole switch
-# that its runs wait for, and the three proofs of over ten CPU-minutes each.
+# that its runs wait for, the three proofs of over ten CPU-minutes each and the coverage
+# build of the buffer manager, whose one large file compiles for several minutes.
 .PHONY: long-first
 long-first: result-test-top $(COV_TOP_BIN) $(filter formal-async_fifo-reset \
-	formal-classifier-cpu_burst formal-async_fifo-start,$(FORMAL_TARGETS))
+	formal-classifier-cpu_burst formal-async_fifo-start,$(FORMAL_TARGETS)) \
+	$(COV_BM_DIR)/Vkt_bm_tb_top
 
 clean:
 	rm -rf $(BUILD)
