@@ -71,7 +71,8 @@ def run(row, root, seconds):
             seen = log.read_text()
             if failed_tests(seen) or waited >= seconds:
                 text = seen
-                stop(process)
+                os.killpg(process.pid, signal.SIGTERM)
+                process.wait()
                 break
             time.sleep(5)
             waited += 5
@@ -88,42 +89,6 @@ def run(row, root, seconds):
         return row, "no test failed"
     shutil.rmtree(work / "build", ignore_errors=True)
     return row, "killed"
-
-
-def stop(process):
-    """End every process of the run but its make processes, and wait for make to exit."""
-    # A make that dies of a signal never hands back the job slots that it took from the
-    # make above, so the rest of CI would run with fewer. Its recipes are ended instead,
-    # and make stops on their failure and returns its slots.
-    rounds = 0
-    while process.poll() is None:
-        for pid in session(process.pid):
-            try:
-                os.kill(pid, signal.SIGTERM if rounds < 10 else signal.SIGKILL)
-            except ProcessLookupError:
-                pass
-        rounds += 1
-        try:
-            process.wait(timeout=1)
-        except subprocess.TimeoutExpired:
-            pass
-
-
-def session(leader):
-    """Processes of the group led by leader, without the make processes."""
-    found = []
-    for entry in pathlib.Path("/proc").iterdir():
-        if not entry.name.isdigit():
-            continue
-        try:
-            stat = (entry / "stat").read_text()
-        except OSError:
-            continue
-        name = stat[stat.index("(") + 1:stat.rindex(")")]
-        group = int(stat[stat.rindex(")") + 2:].split()[2])
-        if group == leader and name != "make":
-            found.append(int(entry.name))
-    return found
 
 
 def failed_tests(text):
