@@ -619,6 +619,113 @@ read edge -2 to +47 core cycles.
      - A list that uses every entry of a depth of 16, 64 or 256
      - Every entry seen in effect, no frame across a closed entry
 
+Release-2 registers and rules
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The tests of ``dv/tb/top/kt_r2_tests.cpp`` cover the scheduler's registers and the rules of
+``doc/sched.rst`` that the gate and shaper tests above do not reach. Their expected values
+come from the gate list model, the shaper model and the rules as written, and the models
+needed no change for them. Gate changes and HOLD edges are judged by the landing check of
+the gate tests (one core cycle either way), and frames by the pins check. Each test takes
+about a CPU-minute.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``r2_sched_registers``
+     - Every scheduler register after reset and after all-ones writes, writes to the
+       read-only registers and to ``CREDIT``, a staged ``ENTRY_INTERVAL`` read before its
+       ``ENTRY_CTL``, two refusals with one flag cleared, armings from 300 ns below to
+       300 ns above ``ARM_LEAD_NS``, ``MM_CTL`` HOLD, ``GATE_DEFAULT`` with no list, and
+       twelve offsets that decode nothing
+     - Reset values and masks, read-only bits unchanged, ``ERR_PAST`` only below the lead
+       (40 ns either side left undecided), ``mm.hold`` set with ``GATE_STATUS`` HOLD
+       clear, the gates one or two edges after the write, SLVERR with zero data
+   * - ``r2_gate_shapes``
+     - Lists on six ports with traffic of every class: entries of 225 to 300 ns, a cycle
+       shorter than its entries, a held last entry and zero intervals (a first entry with
+       SET_AND_HOLD among them), a reserved operation and a zero-interval release inside a
+       window, ``GATE_DEFAULT`` before the base time, a second list armed while the first
+       runs and both ended by STOP, and a guard band changed by a timed apply in
+       mid-list
+     - Every gate change and HOLD edge against the model, the old and the new guard band
+       on either side of the apply, ``GATE_STATUS`` (``RUNNING``, ``ENTRY``, ``GATES``,
+       ``HOLD``) polled against the model, the pins check, no loss
+   * - ``r2_shaper_limits``
+     - One shaper on class 2, waiting behind a class-5 backlog, then an idle slope of
+       zero, then a list that closes class 2 for 12 us of every 20 us, then disabled
+     - ``CREDIT`` at ``HI_CREDIT`` while waiting, zero once the queue is empty, at
+       ``LO_CREDIT`` with no idle slope and the class held while class 0 passes, the same
+       value through a closed gate with and without a frame waiting, the rise after the
+       gate opens within eight cycles of the idle slope, starts within 1.5 us of the credit
+       reaching zero, zero once disabled
+   * - ``r2_shaper_move``
+     - Preemption active, preemptable class 2 and express class 6 shaped at 2 Gb/s and
+       backlogged, then shaper 0 moved to class 4 by ``CBS_CTL`` and an apply
+     - Each shaped class at its idle slope within its credit range and one frame, class 2
+       above what the shaper would allow once the shaper has left it, class-2 frames cut
+   * - ``r2_core_reset``
+     - Lists on three ports and two busy shapers when the core is reset, with reads of
+       ``GATE_STATUS`` and ``CREDIT`` and a write of ``GATE_DEFAULT`` waiting through the
+       reset, then a new set-up, the lists armed again and a shaped class
+     - The accesses answered in the first cycles with reset values, every scheduler
+       register and ``APPLY_STATUS`` at reset, gates open and HOLD low with no change after
+       the reset, the lists against the model before and after, ``OPER_BANK`` after the
+       first switchover, the shaped rate for the share of time its gate is open
+   * - ``r2_gate_wrap``
+     - The clock stepped to 30 us before 2^32 ns and later to 30 us before 8 s, with lists
+       on three ports armed across each boundary and traffic of every class
+     - Every gate change and HOLD edge against the model, the pins check, no loss
+   * - ``r2_marking_waiting``
+     - A class-3 frame cut by ``MM_CTL`` HOLD while a timed apply makes class 3 express
+     - ``QUEUE_STATUS`` ``WAITING`` with ``HEAD_LEN``, no class-3 frame until HOLD falls,
+       an express frame passes meanwhile, the later class-3 frames leave express and in
+       order
+   * - ``r2_priority``
+     - Class 5 gated 10 us of every 20 us, class 4 shaped at 2 Gb/s and plain class 3, all
+       backlogged on the pMAC stream
+     - No class-4 or class-3 start while class 5 had been waiting, open and fitting for
+       600 ns, and no class-3 start while class 4 had been waiting with the model's
+       credit at least 1,500 bits for 600 ns
+
+These are the figures of the runs of ``make test-top`` at the default size on seed 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+   * - ``r2_sched_registers``
+     - Armings 3,788, 3,996 and 4,046 ns ahead refused with ``ERR_PAST``, 4,146, 4,196 and
+       4,396 ns ahead armed, ``GATE_DEFAULT`` on the gates 2 edges after its write
+   * - ``r2_gate_shapes``
+     - 760 gate changes and HOLD edges, 0 off, 195 ``GATE_STATUS`` reads, 0 wrong, 200
+       frames at the pins
+   * - ``r2_shaper_limits``
+     - ``CREDIT`` at ``HI_CREDIT`` in 4 reads and 0 after, -5,760.8 bits in 4 reads through
+       the closed gate, the held and the waiting frame started 85.3 and 83.4 ns after
+       their credit was back at zero
+   * - ``r2_shaper_move``
+     - 1.955 (class 2, preemptable, 24 frames cut) and 1.995 Gb/s (class 6, express)
+       before the move, 1.969 (class 4) and 2.009 Gb/s after it, class 2 at 4.529 Gb/s
+       once unshaped
+   * - ``r2_core_reset``
+     - ``GATE_STATUS`` answered 5 cycles after the release, 170 gate changes and HOLD edges,
+       0 off, class 3 at 1.545 Gb/s with its gate open 78.0% of the time (the model
+       9,335 octets, 9,240 sent)
+   * - ``r2_gate_wrap``
+     - 289 gate changes and HOLD edges across each boundary, 0 off, 204 frames at the
+       pins
+   * - ``r2_marking_waiting``
+     - ``QUEUE_STATUS`` 0x012C0003 while the cut frame waited, 4 of 4 later frames
+       express
+   * - ``r2_priority``
+     - 180 lower starts judged, 151 with class 5 waiting and 138 with class 4 waiting, 0
+       out of order
+
 Commit at start
 ---------------
 
