@@ -18,7 +18,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # At 40 % with the flow's own macro placement the router left 3,167 DRC violations
 # around the pins and macros. At 25 % with the columns below the clock tree reached the
 # registers up to 567 ps late, and hold repair at the inputs stopped short. At 36 % the
-# die is about 232 um wide, near the smallest on which six macros stand in each column.
+# core is about 234 um wide, near the smallest on which six macros stand in each column.
 export CORE_UTILIZATION = 36
 export PLACE_DENSITY = 0.50
 
