@@ -17,9 +17,10 @@ GLS_TREE = $(abspath $(GLS_DIR)/src/tree)
 GLS_STAMP = $(GLS_DIR)/src/commit
 GLS_MACRO_MODELS = $(GLS_TREE)/rtl/common/macros/*.sv
 GLS_TOP_INCLUDES = $(addprefix -I$(GLS_TREE)/,dv/tb/top dv/model/switch dv/model/mm dv/model/common \
-	include)
+	dv/model/sched include)
 GLS_TOP_SOURCES = $(GLS_TREE)/dv/tb/top/*.cpp $(GLS_TREE)/dv/model/switch/*.cpp \
-	$$(ls $(GLS_TREE)/dv/model/mm/*.cpp $(GLS_TREE)/dv/model/common/*.cpp | grep -v '_test\.cpp$$')
+	$$(ls $(GLS_TREE)/dv/model/mm/*.cpp $(GLS_TREE)/dv/model/common/*.cpp \
+	$(GLS_TREE)/dv/model/sched/*.cpp | grep -v '_test\.cpp$$')
 
 # Reset from X: the handshake flops of the clock-crossing FIFOs start from 0 or 1 as in
 # hardware, taken from each seed, and every other flop starts unknown.
@@ -35,10 +36,12 @@ GLS_LATENCY_PORTS := 3
 
 .PHONY: gls gls-synth gls-top gls-reset gls-latency gls-commit
 
+# The commit is resolved once, so that every step runs on the same one while others commit.
 gls:
-	@failed=0; \
+	@commit=$$(git rev-parse $(GLS_COMMIT)); failed=0; \
+	echo "gate-level checks on commit $$commit"; \
 	for target in gls-top gls-reset gls-latency; do \
-		if $(MAKE) --no-print-directory $$target; then \
+		if $(MAKE) --no-print-directory GLS_COMMIT=$$commit $$target; then \
 			echo "RESULT PASS $$target"; \
 		else \
 			echo "RESULT FAIL $$target"; failed=$$((failed + 1)); \
