@@ -3,8 +3,9 @@ Formal proofs
 
 We prove with SymbiYosys, at small sizes, the properties that random simulation reaches
 least often: the order of queued items, that nothing is lost or duplicated, that a shared
-resource is released exactly once, and that the classifier gives every frame start exactly
-one decision. Each proof is a harness module in its own folder of ``dv/formal`` that
+resource is released exactly once, that a frame leaves its queue and frees its cells only
+when its sink starts it, and that the classifier gives every frame start exactly one
+decision. Each proof is a harness module in its own folder of ``dv/formal`` that
 instantiates the unit, drives its inputs from free variables under the unit's input rules,
 and states the properties as immediate assertions. They are deferred assertions
 (``assert final``), which the proof reads like any immediate assertion and the simulator
@@ -59,35 +60,59 @@ Results
      - Result
      - Run time
    * - ``formal-eg_queues-one``
-     - descriptor queues, 1 queue, 4 descriptors
+     - descriptor queues with picks, refusals and pops at start, 1 queue, 4 descriptors
      - bounded
-     - 20
+     - 22
      - pass
-     - 101 s
+     - 148 s
    * - ``formal-eg_queues-two``
-     - descriptor queues, 2 queues, 4 descriptors
+     - descriptor queues with picks, refusals and pops at start, 2 queues, 4 descriptors
      - bounded
-     - 12
+     - 14
      - pass
-     - 9 s
+     - 71 s
    * - ``formal-eg_queues-cover``
      - descriptor queues, 2 queues, 4 descriptors
      - cover
      - 20
-     - 5 of 5 reached by step 11
-     - 4 s
+     - 8 of 8 reached by step 15
+     - 53 s
    * - ``formal-eg_refcount-prove``
-     - reference counts, 4 cells, fan-out 1 to 3
+     - reference counts with count-only and tentative reads, 4 cells, fan-out 1 to 3
      - full proof
      - none
      - pass
-     - 4 s
+     - 10 s
    * - ``formal-eg_refcount-cover``
      - reference counts, 4 cells, fan-out 1 to 3
      - cover
      - 16
-     - 2 of 2 reached by step 10
-     - 2 s
+     - 4 of 4 reached by step 10
+     - 9 s
+   * - ``formal-eg_reader-prove``
+     - stream reader, 1 stream, 4 cells, frames of 1 to 4 cells, fan-out 1 to 3, link up
+     - full proof
+     - none
+     - pass
+     - 125 s
+   * - ``formal-eg_reader-link``
+     - stream reader, as above, with link drops
+     - full proof
+     - none
+     - pass
+     - 106 s
+   * - ``formal-eg_reader-cover``
+     - stream reader, link up
+     - cover
+     - 24
+     - 8 of 8 reached by step 20
+     - 20 s
+   * - ``formal-eg_reader-link_cover``
+     - stream reader, with link drops
+     - cover
+     - 24
+     - 14 of 14 reached by step 20
+     - 37 s
    * - ``formal-egress_sched-bmc``
      - egress scheduler, 1 port, classes 0 and 1
      - bounded
@@ -141,13 +166,19 @@ Results
      - simulation
      - 8 seeds of 20,000 cycles
      - pass
-     - 3 s
+     - 5 s
    * - ``formal-sim-eg_refcount``
      - reference count harness in the simulator
      - simulation
      - 8 seeds of 20,000 cycles
      - pass
-     - 2 s
+     - 3 s
+   * - ``formal-sim-eg_reader``
+     - stream reader harness in the simulator
+     - simulation
+     - 8 seeds of 20,000 cycles
+     - pass
+     - 4 s
    * - ``formal-sim-egress_sched``
      - scheduler harness in the simulator
      - simulation
@@ -161,20 +192,31 @@ Results
      - pass
      - 5 s
 
-The run times of the proofs were taken with two tasks at a time (``make -j2``, 165 s for
-all of the proofs above but the FIFO's) on an 8-core machine that was running other jobs,
-and the simulations alone. With every task in parallel on 8 cores, ``make formal`` takes
-about as long as its longest task. The clock-crossing FIFO has no harness simulation yet.
+The run times of the scheduler, classifier and FIFO proofs were taken with two tasks at a
+time (``make -j2``) on an 8-core machine that was running other jobs, and the simulations
+alone. With every task in parallel on 8 cores, ``make formal`` takes about as long as its
+longest task. The rows of the descriptor queues, the reference counts and the stream
+reader were taken later, with up to three of their tasks at a time on the same machine
+while other jobs held its load at about 20, which slows a proof a good deal
+(``formal-eg_reader-prove`` took 90 s at a load of about 7 and 168 s at about 14). The
+clock-crossing FIFO has no harness simulation yet.
 
 Descriptor queues
 -----------------
 
-The harness (``kt_fv_eg_queues``) drives ``kt_bm_eg_queues`` with its own descriptor pool
-at 4 descriptors, so numbers are reused soon after the fresh ones run out.
-Appends and dequeues are free choices on queues 0 and 1 (queue 0 only in the ``one``
-task). An append is issued only while ``desc_ready`` is asserted and ``desc_free_count``
-is not zero, and a dequeue only of a queue whose ``queue_nonempty`` bit is set. Each queue
-numbers its appends, and the number is the descriptor's contents.
+The harness (``kt_fv_eg_queues``) drives ``kt_bm_eg_queues`` as the buffer manager does
+with commit at start. Its descriptor pool has 4 descriptors, so numbers are reused soon
+after the fresh ones run out. Each queue numbers its appends, and the number is the
+descriptor's contents. Appends, picks, refusals and pops are free choices on queues 0 and 1
+(queue 0 only in the ``one`` task), in any order and any cycle that these rules allow:
+
+- An append is issued only while ``desc_ready`` is asserted and ``desc_free_count`` is not
+  zero.
+- A pick peeks at ``queue_head`` of a queue whose ``queue_nonempty`` bit is set and which
+  has no picked frame. The queue sees nothing of it.
+- A picked frame is either refused, which gives it back and leaves the queue alone, or
+  popped (``deq_valid``) at its start, at any later cycle. The pop is not gated by
+  ``queue_nonempty``, so the queue must be able to take it whenever it comes.
 
 .. list-table::
    :header-rows: 1
@@ -182,14 +224,19 @@ numbers its appends, and the number is the descriptor's contents.
    * - Property
      - Twin in the harness
      - Bound checker ``kt_bm_eg_queues_chk``
-   * - A dequeue returns exactly the oldest number of its queue not yet dequeued (order, no
-       loss, no duplicate).
-     - ``a_deq_order``
-     - ``a_deq_order``, ``a_deq_content``, ``a_deq_once``
+   * - A pop returns exactly the oldest number of its queue not yet popped (order, no loss,
+       no duplicate), and that is the number its pick peeked.
+     - ``a_deq_order``, ``a_pop_peeked``
+     - ``a_deq_order``, ``a_deq_content``, ``a_deq_once``; ``a_pop_is_peeked`` in
+       ``kt_bm_eg_commit_chk``
+   * - A picked head stays the head, with ``queue_nonempty`` set, until its pop. A refused
+       head stays the head until the queue is picked again, so the next pick sees it.
+     - ``a_picked_head_kept``
+     - ``a_head_kept``; ``a_refused_head_kept`` in ``kt_bm_eg_commit_chk``
    * - ``queue_nonempty`` is clear for an empty queue.
      - ``a_empty``
      - ``a_empty_reads_empty``
-   * - ``queue_nonempty`` is set for a non-empty queue, except in the cycle after a dequeue
+   * - ``queue_nonempty`` is set for a non-empty queue, except in the cycle after a pop
        from a queue of two or more, while the head is refilled.
      - ``a_nonempty``
      - ``a_held_reads_nonempty``
@@ -204,29 +251,44 @@ numbers its appends, and the number is the descriptor's contents.
      - ``a_free_count``, ``a_held_range``
      - ``a_free_count_exact``, ``a_free_count_range``
 
-The pool is ready in step 2, so the ``one`` task at depth 20 covers 18 cycles of appends
-and dequeues on one queue. That allows up to 18 appends, enough to hand out every
-descriptor number four times. The ``two`` task at depth 12 covers 10 cycles on both queues. The
-cover task reaches, within the shorter of the two depths, the same-cycle append and
-dequeue on a queue of one descriptor (step 4) and of two (step 5, the design review's
-DR-1), a full pool (step 7), a number coming back from the RAM ring of the pool (step 8),
-and the ninth append to queue 0, which takes a number on its third round (step 11). When the
-proof was written, a full proof with the PDR engine did not converge within five minutes
-at either size, so both tasks are bounded.
+``a_head_kept`` states on the unit's ports what the refusal relies on: a non-empty queue
+that is not popped shows the same head and stays non-empty in the next cycle.
 
-Left out: queue numbers past the tracked ones, more than 4 descriptors, and the
-scheduler's own choice of queue. The harness never dequeues in the refill cycle of the same
-queue, because ``queue_nonempty`` forbids it.
+The pool is ready in step 2, so the ``one`` task at depth 22 covers 20 cycles of appends,
+picks, refusals and pops on one queue, enough to hand out every descriptor number four
+times. The ``two`` task at depth 14 covers 12 cycles on both queues. The cover task reaches,
+within the shorter depth, the same-cycle append and pop on a queue of one descriptor
+(step 5) and of two (step 5, the design review's DR-1), a pop and a refusal of the two
+queues in one cycle (step 6), a refused head picked again on a queue of one (step 6), a
+pop of a frame picked again after its refusal, with an append to its one-deep queue in the
+same cycle (step 7), a full pool (step 7), a number coming back from the RAM ring of the
+pool (step 9), and the ninth append to queue 0, which takes a number on its third round
+(step 15). A full proof with the PDR engine did not converge within seven minutes, so both
+tasks are bounded. Each further step takes two to four times as long as the one before at
+these depths.
+
+Left out: queue numbers past the tracked ones, more than 4 descriptors, two picked frames
+of one queue at once (the scheduler never has them), and the scheduler's own choice of
+queue.
 
 Reference counts
 ----------------
 
 The harness (``kt_fv_eg_refcount``) gives ``kt_bm_eg_refcount`` 4 cells and fan-outs of 1
-to 3. A cell belongs to one frame from its first read until it is freed. Every read of the
-frame carries the frame's fan-out, and the cell is not read again after its last read
-until its free has been seen. Reads wait for ``ready``, so the count RAM clear is part of
-the proof. The bound checker asserts these two input rules (``a_read_same_fanout``,
-``a_no_read_retiring``), so the tests also show that the buffer manager keeps them.
+to 3. Each read is one of the three kinds the egress pipeline issues: a data read, a
+count-only read of a cell that was read while its frame was tentative, or a tentative read
+of a frame not yet started, which may still be refused. As in ``kt_bm_egress``, a
+tentative read does not reach the unit (``read_valid`` is low), and a count-only read
+reaches it like any read. A count-only read carries a fan-out of 2 or more, because a
+unicast held cell is freed by the reader and not counted.
+
+A cell belongs to one frame from its first counted read until it is freed. Every counted
+read of the frame carries the frame's fan-out, and the cell is not read again after its
+last counted read until its free has been seen. Tentative reads of a cell come at any time
+before that, any number of times, so a frame that is refused and picked again is
+included. Reads wait for ``ready``, so the count RAM clear is part of the proof. The bound
+checker asserts these two input rules (``a_read_same_fanout``, ``a_no_read_retiring``), so
+the tests also show that the buffer manager keeps them.
 
 .. list-table::
    :header-rows: 1
@@ -234,18 +296,119 @@ the proof. The bound checker asserts these two input rules (``a_read_same_fanout
    * - Property
      - Twin in the harness
      - Bound checker ``kt_bm_eg_refcount_chk``
-   * - ``free_valid`` is asserted exactly two cycles after the read that completes a
-       frame's fan-out, and at no other time (freed once, never early, never late).
+   * - ``free_valid`` is asserted exactly two cycles after the counted read that completes
+       a frame's fan-out, and at no other time (freed once, never early, never late).
      - ``a_free_when_expected``
      - ``a_free_on_last_read``, with ``a_count_within_fanout`` on the count
    * - ``free_cell`` is the cell of that read, and the cell was owned by a frame.
      - ``a_free_cell``
      - ``a_free_cell``
+   * - The count that a shared cell's read finds (RAM or bypass) is the number of counted
+       reads of the cell since its last free, so a tentative read changes no count.
+     - ``a_count_is_reads``
+     - ``a_count_is_reads``
 
 The proof is full. The cover task reaches a read of the cell that is in the count stage,
-which takes the count from the bypass register (step 7), and a free at the highest fan-out
-(step 10). Left out: fan-outs of 4 and more and more than 4 cells. The count is 4 bits
-wide, so wider fan-outs only use more of the same adder.
+which takes the count from the bypass register (step 7), a count-only read that is the
+cell's last (step 7), a free at the highest fan-out (step 10) and the free of a shared cell
+that was read tentatively in between its counted reads (step 10). Left out: fan-outs of 4
+and more and more than 4 cells. The count is 4 bits wide, so wider fan-outs only use more
+of the same adder. Which reads are tentative is decided by the reader, whose proof is
+below.
+
+Stream reader
+-------------
+
+The harness (``kt_fv_eg_reader``) runs one ``kt_bm_eg_reader`` with 4 cells, frames of 1
+to 4 cells (1 to 256 octets) and fan-outs of 1 to 3. One stream is the smallest size at
+which a start and a refusal meet: a frame is picked while the held cells of the started
+frame before it are still being counted, and is then refused. The neighbours are modelled
+as ``kt_bm_egress`` and the sink drive the reader:
+
+- The scheduler picks, with free descriptor fields, only while ``want`` is asserted.
+- The arbiter grants a request of the cycle before, never the same stream in two cycles
+  in a row, and may hold back any grant. A held cell's free is granted only with its
+  request, and a pop only for a request of the cycle before that was not granted then.
+- A link returns three cycles after each data read that is not its frame's last, with a
+  free cell number. ``in_flight`` is set for three cycles after each grant.
+- The sink returns a credit only for a cell it holds, four cycles or more after its read.
+  It decides on each frame exactly once, starting or refusing it at any cycle after the
+  frame's first read, or never. It decides nothing after the cycle in which an abort beat
+  reaches it, and may still decide in that cycle.
+
+The ``prove`` task keeps the link up, so drain mode ends in the first cycle after reset. In
+the ``link`` task ``port_down`` is free at every cycle. The harness keeps its own record of
+the picked frame and the frame before it (cells left, fan-out, class, the sink's decision),
+of the abort beats owed for refusals and link drops, of drain mode, which runs from the
+abort beat of a link drop until the port is up and the reader holds no frame, and of the
+cells read while the picked frame was not started, in read order. A frame picked in drain
+mode counts as started at its pick. The cells of a started frame are marked for release.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Twin in the harness
+     - Bound checker
+   * - A pick comes only after the frame before it was popped or given back, and while at
+       most one frame has reads left.
+     - ``a_pick_after_outcome``
+     - ``a_load_when_wanted`` and ``a_no_pick_with_pop_pending`` in
+       ``kt_bm_eg_reader_chk``, ``a_no_pick_while_picked`` in ``kt_bm_eg_commit_chk``
+   * - A pop comes only for a picked frame that the sink started or that was picked in
+       drain mode, once, with the frame's class (the queue it was picked from).
+     - ``a_pop_started``
+     - ``a_pop_is_peeked`` in ``kt_bm_eg_commit_chk``
+   * - A frame is given back only if it was not started, after the sink refused it or a
+       link-drop abort beat came while it was tentative.
+     - ``a_refused_refuse``
+     - ``a_refused_not_started`` in ``kt_bm_eg_commit_chk``
+   * - An abort beat comes only for a refusal or a link drop that is owed one.
+     - ``a_abort_owed``
+     - ``a_abort_after_reads`` in ``kt_bm_eg_reader_chk`` (its timing)
+   * - Data reads stay inside their frame, carry its first and last flags, fan-out and
+       class, are links-only exactly in drain mode, and none is issued after a refusal but
+       the one granted in the cycle after it.
+     - ``a_read_in_frame``, ``a_read_fields``
+     - none
+   * - A data read is tentative exactly when its frame had not been started before the
+       read's cycle.
+     - ``a_read_tentative``
+     - ``a_tentative_unstarted`` in ``kt_bm_eg_commit_chk``, one direction
+   * - Every held cell of a started frame is released once, in read order, by a
+       count-only read with the frame's fan-out if that is 2 or more and by a free
+       otherwise. No held cell of a refused frame, and none of a frame not yet started, is
+       released.
+     - ``a_release_order``, ``a_release_read``, ``a_release_free``
+     - ``a_count_only_in_order``, ``a_merge_free_in_order`` and
+       ``a_no_free_while_tentative`` in ``kt_bm_eg_commit_chk``
+   * - A picked frame reads only once the held cells of the started frame before it are
+       all released, and no more than 4 cells are held.
+     - ``a_tentative_after_release``, ``a_held_range``
+     - ``a_tentative_after_count`` in ``kt_bm_eg_commit_chk``, ``a_held_range`` in
+       ``kt_bm_eg_reader_chk``
+
+Both tasks are full proofs (PDR). The ``cover`` task reaches a free of a held unicast cell
+(step 6), a pop and a count-only read of a held cell (step 7), a pick while the frame
+before still has reads left (step 8), a start in the cycle of a tentative read, which
+joins the list (step 9), a refusal (step 10), a refusal of a frame picked while the held
+cells of the started frame before it were still being counted (step 16), and a full list
+of 4 held cells (step 20). The ``link_cover`` task reaches, with link drops, the pop of a
+frame picked in drain mode (step 4), a frame given back by a link drop (step 6), a cut
+frame finished links-only (step 6), a start in the cycle the abort beat reaches the sink
+and held cells counted in drain mode (both step 9). The harness simulation drops the link
+about once in 500 cycles and prints its pops, refusals, released held cells and link
+drops, about 1,400, 240, 500 and 35 per seed.
+
+The proofs found no fault in the reader. Five deliberate faults in a copy of the reader
+were each caught at depth 20 or less: a count-only read requested before the start, a
+refused frame's cells kept in the list, ``want`` raised with a pop pending, a frame given
+back although its sink started it in the abort beat's cycle, and a pick loaded as drained
+one cycle late.
+
+Left out: several streams sharing the arbiter, the pop register and the free slot, the
+read pipeline and count logic of ``kt_bm_egress``, which the reference count proof covers
+from its own inputs, and the sink's own rules beyond those above.
 
 Egress scheduler
 ----------------

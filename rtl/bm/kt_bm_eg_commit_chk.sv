@@ -33,16 +33,25 @@ module kt_bm_eg_commit_chk #(
   localparam int unsigned QUEUE_INDEX_W = $clog2(kt_pkg::NUM_CLASSES * (NUM_PORTS + 1));
 
   // PICKED HEADS
-  logic [         DESC_W-1:0] picked_desc [NUM_STREAMS];
-  logic [kt_pkg::QUEUE_W-1:0] picked_queue[NUM_STREAMS];
-  bit                         picked      [NUM_STREAMS];
+  logic [         DESC_W-1:0] picked_desc   [NUM_STREAMS];
+  logic [kt_pkg::QUEUE_W-1:0] picked_queue  [NUM_STREAMS];
+  bit                         picked        [NUM_STREAMS];
   logic [    NUM_STREAMS-1:0] pop_ok;
   logic [    NUM_STREAMS-1:0] head_kept;
+
+  // The sink started the picked frame, and a started frame's held cells are not all counted.
+  logic [    NUM_STREAMS-1:0] sink_started;
+  logic [    NUM_STREAMS-1:0] counting_held;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int stream = 0; stream < NUM_STREAMS; stream++) picked[stream] <= 1'b0;
+      sink_started <= '0;
     end else begin
+      for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+        if (sink_start[stream] && picked[stream]) sink_started[stream] <= 1'b1;
+      end
+      if (pick_valid) sink_started[pick_stream] <= 1'b0;
       for (int stream = 0; stream < NUM_STREAMS; stream++) begin
         if (frame_start[stream] || frame_refused[stream]) picked[stream] <= 1'b0;
       end
@@ -74,12 +83,24 @@ module kt_bm_eg_commit_chk #(
         frame_refused[stream] |-> head_kept[stream])
     else $error("stream %0d gave back a frame whose queue head changed", stream);
 
+    a_refused_not_started :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        frame_refused[stream] |-> !sink_started[stream])
+    else $error("stream %0d gave back a frame that its sink started", stream);
+
     a_no_pick_while_picked :
     assert property (@(posedge clk) disable iff (!rst_n)
         (pick_valid && (pick_stream == kt_pkg::CTX_W'(stream))) |->
         !picked[stream] || frame_start[stream] || frame_refused[stream])
     else $error("stream %0d picked again before its frame started", stream);
   end
+
+  // A read is tentative only while its sink has not started the picked frame. A read in the
+  // cycle of the start is still tentative.
+  a_tentative_unstarted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tentative_read |-> !sink_started[read_stream])
+  else $error("stream %0d read a started frame as tentative", read_stream);
 
   // CELLS HELD WHILE TENTATIVE
   // Each stream keeps the cells it read for a tentative frame in read order. They are
@@ -97,6 +118,7 @@ module kt_bm_eg_commit_chk #(
         held_started[stream] = 0;
       end
       for (int index = 0; index < NUM_CELLS; index++) held_count[index] = 0;
+      counting_held <= '0;
     end else begin
       if (count_only_read) begin
         a_count_only_in_order :
@@ -142,9 +164,17 @@ module kt_bm_eg_commit_chk #(
       end
       for (int stream = 0; stream < NUM_STREAMS; stream++) begin
         if (sink_start[stream]) held_started[stream] = held_list[stream].size();
+        counting_held[stream] <= held_started[stream] != 0;
       end
     end
   end
+
+  // A tentative frame reads only once the held cells of the started frame before it are
+  // counted, since both share the stream's list.
+  a_tentative_after_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tentative_read |-> !counting_held[read_stream])
+  else $error("stream %0d read a tentative frame before its held cells were counted", read_stream);
 
 endmodule
 

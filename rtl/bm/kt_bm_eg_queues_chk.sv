@@ -171,6 +171,31 @@ module kt_bm_eg_queues_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) head_ok)
   else $error("a queue head is not its oldest descriptor");
 
+  // HEAD KEPT WITHOUT A POP
+  // A pick only peeks, so the head it saw must stay until the pop at its start, and after a
+  // refusal for the next pick. A queue is marked when it reads non-empty and is not popped.
+  logic [NUM_QUEUES-1:0]             head_marked_q;
+  logic [NUM_QUEUES-1:0][DESC_W-1:0] head_seen_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      head_marked_q <= '0;
+    end else begin
+      for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+        head_marked_q[queue] <= queue_nonempty[queue] &&
+            !(deq_valid && (deq_index == QUEUE_INDEX_W'(queue)));
+      end
+    end
+    head_seen_q <= queue_head;
+  end
+
+  for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_head
+    a_head_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        head_marked_q[queue] |-> queue_nonempty[queue] && (queue_head[queue] == head_seen_q[queue]))
+    else $error("head of queue %0d changed without a pop", queue);
+  end
+
   a_free_count_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
       desc_ready |-> (int'(desc_free_count) == NUM_DESC - held_total))

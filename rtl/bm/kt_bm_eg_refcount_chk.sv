@@ -11,6 +11,7 @@ module kt_bm_eg_refcount_chk #(
     input logic                         free_valid,
     input logic [$clog2(NUM_CELLS)-1:0] free_cell,
     input logic                         counting,
+    input logic [                  3:0] old_count,
     input logic [                  3:0] new_count,
     input logic [                  3:0] fanout
 );
@@ -62,6 +63,18 @@ module kt_bm_eg_refcount_chk #(
     expect_cell_q[1] <= expect_cell_q[0];
   end
 
+  // Only counted reads reach this unit, so the count a read finds is the number of reads of
+  // its cell since the cell's last free.
+  logic [3:0] stage_reads_q;
+
+  always @(posedge clk) begin
+    stage_reads_q <= 4'(reads[read_cell]);
+  end
+
+  a_count_is_reads :
+  assert property (@(posedge clk) disable iff (!rst_n) counting |-> (old_count == stage_reads_q))
+  else $error("count %0d found with %0d reads before", old_count, stage_reads_q);
+
   a_read_same_fanout :
   assert property (@(posedge clk) disable iff (!rst_n) read_valid |-> same_fanout)
   else
@@ -96,6 +109,7 @@ bind kt_bm_eg_refcount kt_bm_eg_refcount_chk #(
     .free_valid (free_valid),
     .free_cell  (free_cell),
     .counting   (stage_valid_q && stage_shared_q),
+    .old_count  (old_count),
     .new_count  (new_count),
     .fanout     (stage_fanout_q)
 );
