@@ -451,7 +451,8 @@ Verification notes
 ------------------
 
 The egress half is tested in the buffer manager testbench (``doc/tb_bm.rst``), whose sinks
-start and refuse frames as the transmit MAC Merge does. The formal harnesses of the queues
-and the reference counts (``doc/formal.rst``) cover those two modules, which commit at
-start did not change. The readers, the pops and the frees of held cells have no proof, and
-refusals are checked only in simulation.
+start and refuse frames as the transmit MAC Merge does. The formal harnesses
+(``doc/formal.rst``) cover the queues with picks, refusals and pops at start, the reference
+counts with count-only and tentative reads, and one reader with its starts, refusals, link
+drops and held cells. The pops of several streams and the free slot of held cells in
+``kt_bm_egress`` have no proof.
