@@ -119,8 +119,9 @@ Lookahead and walker
 
 A lookahead reader per port is the only reader of its list RAM. It computes the start time
 of each entry as above and keeps the next ``LOOKAHEAD_ENTRIES`` (8) entries, with their
-start times, in registers, reading one entry every two core cycles (three where a start
-crosses a multiple of 2^32 ns). Entries with an interval of zero are not buffered. It reads no entry that starts ``ARM_LEAD_NS`` (4,096 ns)
+start times, in registers, reading one entry every three core cycles (five where a start
+crosses a multiple of 2^32 ns). Each entry is registered from the RAM with its sums before it
+is buffered. Entries with an interval of zero are not buffered. It reads no entry that starts ``ARM_LEAD_NS`` (4,096 ns)
 or more after the time, so no buffered entry can start at or after the base time of a list
 that arming still accepts. When a list is armed it reads across the base time into the new
 list, so the first entries of the new list are in the buffer before ``B``.
@@ -151,8 +152,8 @@ The horizon that the fit checks need is the longest frame (1,542 octets with pre
 FCS and IPG, 1,233.6 ns) plus ``TX_LEAD_NS`` plus the largest guard band that software
 may set. The walker keeps the entry in progress in its own registers, so the buffer holds
 eight entries ahead of it, and the least horizon is eight intervals less the time to refill
-the buffer. Entries of at least 225 ns keep a horizon of 1,792 ns, which covers a guard
-band of up to 446 ns. The read limit caps the horizon at about 4,080 ns. Shorter entries
+the buffer. Entries of at least 225 ns keep a horizon of 1,789 ns, which covers a guard
+band of up to 443 ns. The read limit caps the horizon at about 4,070 ns. Shorter entries
 are allowed, and then frames near the end of the buffer are refused that would have
 fitted.
 
@@ -162,15 +163,15 @@ fitted.
    * - Interval (ns)
      - Horizon (ns)
    * - 200
-     - 1,592
+     - 1,589
    * - 225
-     - 1,792
+     - 1,789
    * - 230
-     - 1,830
+     - 1,827
    * - 256
-     - 2,037
+     - 2,035
    * - 512
-     - 4,079
+     - 4,073
 
 HOLD and guard band
 -------------------

@@ -257,24 +257,39 @@ module kt_egress_sched_cbs
     end
   end
 
-  // Adds of the credit loop are split in halves whose high half is ready for either carry,
-  // because a ripple of the full width would not close the loop in one core cycle.
-  // A subtraction is given as the inverted term, and its one as a bit of ones (each bit
-  // adds one), so that no negation needs a carry chain of its own.
+  // Adds of the credit loop find their carries by a parallel prefix of generate and
+  // propagate terms, because a ripple of the full width would not close the loop in one core
+  // cycle. A subtraction is given as the inverted term, and its one as a bit of ones (each
+  // bit adds one), so that no negation needs a carry chain of its own.
+  function automatic sum_t prefix_sum(input sum_t first, input sum_t second, input logic carry_in);
+    sum_t half;
+    sum_t generated;
+    sum_t propagated;
+    sum_t carries;
+    half = first ^ second;
+    generated = first & second;
+    propagated = half;
+    for (int distance = 1; distance < SUM_W; distance = distance * 2) begin
+      for (int index = SUM_W - 1; index >= distance; index--) begin
+        generated[index]  = generated[index] | (propagated[index] & generated[index-distance]);
+        propagated[index] = propagated[index] & propagated[index-distance];
+      end
+    end
+    carries[0] = carry_in;
+    for (int index = 1; index < SUM_W; index++) begin
+      carries[index] = generated[index-1] | (propagated[index-1] & carry_in);
+    end
+    return half ^ carries;
+  endfunction
+
   function automatic sum_t carry_save(input sum_t first, input sum_t second, input sum_t third,
                                       input logic [1:0] ones);
-    sum_t                    save;
-    sum_t                    carry;
-    logic [        HALF_W:0] low;
-    logic [SUM_W-HALF_W-1:0] high;
-    logic [SUM_W-HALF_W-1:0] high_plus;
+    sum_t save;
+    sum_t carry;
     save = first ^ second ^ third;
     carry = ((first & second) | (first & third) | (second & third)) << 1;
     carry[0] = ones[0];
-    low = {1'b0, save[HALF_W-1:0]} + {1'b0, carry[HALF_W-1:0]} + (HALF_W + 1)'(ones[1]);
-    high = save[SUM_W-1:HALF_W] + carry[SUM_W-1:HALF_W];
-    high_plus = save[SUM_W-1:HALF_W] + carry[SUM_W-1:HALF_W] + 1'b1;
-    return {low[HALF_W] ? high_plus : high, low[HALF_W-1:0]};
+    return prefix_sum(save, carry, ones[1]);
   endfunction
 
   function automatic logic sum_negative(input sum_t first, input sum_t second, input sum_t third,
@@ -284,21 +299,11 @@ module kt_egress_sched_cbs
     return total[SUM_W-1];
   endfunction
 
+  // The low bits of a sum do not depend on the bits above them, so the credit's sums are
+  // taken from the wide one.
   function automatic credit_t credit_sum(input credit_t first, input credit_t second,
                                          input credit_t third, input logic [1:0] ones);
-    credit_t                  save;
-    credit_t                  carry;
-    logic    [  CREDIT_W/2:0] low;
-    logic    [CREDIT_W/2-1:0] high;
-    logic    [CREDIT_W/2-1:0] high_plus;
-    save = first ^ second ^ third;
-    carry = ((first & second) | (first & third) | (second & third)) << 1;
-    carry[0] = ones[0];
-    low = {1'b0, save[CREDIT_W/2-1:0]} + {1'b0, carry[CREDIT_W/2-1:0]} +
-        (CREDIT_W / 2 + 1)'(ones[1]);
-    high = save[CREDIT_W-1:CREDIT_W/2] + carry[CREDIT_W-1:CREDIT_W/2];
-    high_plus = save[CREDIT_W-1:CREDIT_W/2] + carry[CREDIT_W-1:CREDIT_W/2] + 1'b1;
-    return {low[CREDIT_W/2] ? high_plus : high, low[CREDIT_W/2-1:0]};
+    return CREDIT_W'(carry_save(sum_t'(first), sum_t'(second), sum_t'(third), ones));
   endfunction
 
   // A candidate is kept to the credit's width, which is exact whenever it lies within the

@@ -80,6 +80,18 @@ module kt_egress_sched_lookahead
   logic [GCL_INTERVAL_W-1:0] remain_q;  // cycle_end_q - start_q
   logic first_q;  // the next entry pushed opens a new list
   logic data_q;  // the entry at index_q arrives from the RAM
+  logic fetched_q;  // the entry at index_q is in the fetch registers
+  logic past_base_q;  // start_q at or after armed_base_q
+  logic at_limit_q;  // start_q at or after the read limit of the cycle before
+  logic settled_q;  // past_base_q and at_limit_q follow start_q and armed_base_q
+
+  // FETCH REGISTERS
+  logic [NUM_CLASSES-1:0] fetched_gates_q;
+  logic [1:0] fetched_op_q;
+  logic fetched_zero_q;  // interval of zero
+  logic wrap_q;  // the entry is the last of its cycle
+  logic [HALF_W:0] low_sum_q;  // low half of the start after it
+  logic [GCL_INTERVAL_W-1:0] remain_less_q;  // remain_q less the interval
 
   logic [COUNT_W-1:0] count_q;  // slots in use, applied ones included
   logic [1:0] applied_q;  // slots at the head already applied by the walker
@@ -106,39 +118,75 @@ module kt_egress_sched_lookahead
         (time_high == start_high && time_value[HALF_W-1:0] >= start[HALF_W-1:0]);
   endfunction
 
+  // The sums of a fetched entry find their carries by a parallel prefix, because they
+  // follow the RAM's read path in the same cycle and a ripple of 32 bits would not fit.
+  localparam int unsigned FETCH_W = HALF_W + 1;
+
+  function automatic logic [FETCH_W-1:0] prefix_sum(logic [FETCH_W-1:0] first,
+                                                    logic [FETCH_W-1:0] second, logic carry_in);
+    logic [FETCH_W-1:0] half;
+    logic [FETCH_W-1:0] generated;
+    logic [FETCH_W-1:0] propagated;
+    logic [FETCH_W-1:0] carries;
+    half = first ^ second;
+    generated = first & second;
+    propagated = half;
+    for (int distance = 1; distance < FETCH_W; distance = distance * 2) begin
+      for (int index = FETCH_W - 1; index >= distance; index--) begin
+        generated[index]  = generated[index] | (propagated[index] & generated[index-distance]);
+        propagated[index] = propagated[index] & propagated[index-distance];
+      end
+    end
+    carries[0] = carry_in;
+    for (int index = 1; index < FETCH_W; index++) begin
+      carries[index] = generated[index-1] | (propagated[index-1] & carry_in);
+    end
+    return half ^ carries;
+  endfunction
+
   // ISSUE
   // A base time ahead of the position, or an idle reader, switches the reader over in a
   // cycle of its own. Reads stop short of read_limit, so that every buffered entry starts
   // before any base time that arming can still accept.
+  // Both decisions take their compares from registers, which follow start_q one edge late.
+  // The limit of the cycle before is the lower one, so the read errs on the early side.
+  logic busy;
   logic past_base;
-  logic below_limit;
   logic switch_over;
   logic reader_read;
 
+  assign busy = data_q || fetched_q || start_high_due_q || !settled_q;
   assign past_base = !active_q || at_or_after(start_q, armed_base_q);
-  assign switch_over = armed_q && armed_ready_q && past_base && !data_q && !start_high_due_q;
-  assign below_limit = !at_or_after(start_q, read_limit);
-  assign reader_read = active_q && !switch_over && !data_q && !start_high_due_q &&
-      (kept < COUNT_W'(SLOTS)) && below_limit;
+  assign switch_over = armed_q && armed_ready_q && (!active_q || past_base_q) && !busy;
+  assign reader_read = active_q && !switch_over && !busy && (kept < COUNT_W'(SLOTS)) && !at_limit_q;
 
   assign ram_read = reader_read || host_read;
   assign ram_addr = reader_read ? {bank_q, index_q} : host_addr;
   assign host_grant = host_read && !reader_read;
 
   // ENTRY FROM THE RAM
+  // The entry is registered with its sums and its cut before it moves the reader, to keep
+  // the RAM's read path off the wide loads of the position and the cycle end.
   logic [GCL_INTERVAL_W-1:0] interval;
-  logic [          HALF_W:0] start_low_sum;
   logic                      last_entry;
   logic                      cut;
-  logic                      wrap;
   logic                      push;
 
   assign interval = ram_data.interval;
   assign last_entry = LENGTH_W'(index_q) + LENGTH_W'(1) >= length_q;
   assign cut = interval >= remain_q;
-  assign wrap = last_entry || cut;
-  assign push = data_q && (interval != '0);
-  assign start_low_sum = {1'b0, start_q[HALF_W-1:0]} + (HALF_W + 1)'(interval);
+  assign push = fetched_q && !fetched_zero_q;
+
+  always_ff @(posedge clk) begin
+    if (data_q) begin
+      fetched_gates_q <= ram_data.gates;
+      fetched_op_q <= 2'(ram_data.op);
+      fetched_zero_q <= interval == '0;
+      wrap_q <= last_entry || cut;
+      low_sum_q <= prefix_sum({1'b0, start_q[HALF_W-1:0]}, FETCH_W'(interval), 1'b0);
+      remain_less_q <= GCL_INTERVAL_W'(prefix_sum(FETCH_W'(remain_q), FETCH_W'(~interval), 1'b1));
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -183,15 +231,17 @@ module kt_egress_sched_lookahead
       end_high_due_q   <= 1'b0;
       start_high_due_q <= 1'b0;
       data_q           <= 1'b0;
+      fetched_q        <= 1'b0;
     end else if (stop) begin
       active_q         <= 1'b0;
       first_q          <= 1'b0;
       end_high_due_q   <= 1'b0;
       start_high_due_q <= 1'b0;
       data_q           <= 1'b0;
+      fetched_q        <= 1'b0;
     end else begin
-      if (data_q || start_high_due_q) begin
-        start_high_due_q <= data_q && !wrap && start_low_sum[HALF_W];
+      if (fetched_q || start_high_due_q) begin
+        start_high_due_q <= fetched_q && !wrap_q && low_sum_q[HALF_W];
       end
       if (switch_over) begin
         active_q <= 1'b1;
@@ -199,13 +249,45 @@ module kt_egress_sched_lookahead
       if (switch_over || push) begin
         first_q <= switch_over;
       end
-      if (switch_over || end_high_due_q || data_q) begin
-        end_high_due_q <= switch_over || (data_q && wrap);
+      if (switch_over || end_high_due_q || fetched_q) begin
+        end_high_due_q <= switch_over || (fetched_q && wrap_q);
       end
       if (reader_read || data_q) begin
         data_q <= reader_read;
       end
+      if (data_q || fetched_q) begin
+        fetched_q <= data_q;
+      end
     end
+  end
+
+  // COMPARES OF THE POSITION
+  // In the cycle of a fetched entry they are taken from the start that follows it, so the
+  // next read need not wait for them. After any other move of start_q or of the base they
+  // wait one edge.
+  sched_time_t start_after;
+  sched_time_t compared_start;
+
+  assign start_after = wrap_q ? cycle_end_q :
+      {start_q[SCHED_TIME_W-1:HALF_W], low_sum_q[HALF_W-1:0]};
+  assign compared_start = fetched_q ? start_after : start_q;
+
+  logic moved;
+
+  assign moved = stop || arm || switch_over || start_high_due_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      settled_q <= 1'b0;
+    end else if (moved || !settled_q) begin
+      settled_q <= !moved;
+    end
+  end
+
+  // Always enabled, the limit moves at every edge.
+  always_ff @(posedge clk) begin
+    past_base_q <= at_or_after(compared_start, armed_base_q);
+    at_limit_q  <= at_or_after(compared_start, read_limit);
   end
 
   // CYCLE ENDS
@@ -217,7 +299,7 @@ module kt_egress_sched_lookahead
       {end_carry_q, end_next_q[HALF_W-1:0]} <=
           {1'b0, armed_end_q[HALF_W-1:0]} + (HALF_W + 1)'(armed_cycle_q);
       end_next_q[SCHED_TIME_W-1:HALF_W] <= armed_end_q[SCHED_TIME_W-1:HALF_W];
-    end else if (data_q && wrap) begin
+    end else if (fetched_q && wrap_q) begin
       cycle_end_q <= end_next_q;
       {end_carry_q, end_next_q[HALF_W-1:0]} <=
           {1'b0, end_next_q[HALF_W-1:0]} + (HALF_W + 1)'(cycle_q);
@@ -236,10 +318,10 @@ module kt_egress_sched_lookahead
       remain_q <= armed_cycle_q;
     end else begin
       // The high half of a start takes its carry one edge late, and the reader waits for it.
-      if (data_q) begin
-        index_q <= wrap ? '0 : index_q + INDEX_W'(1);
-        start_q <= wrap ? cycle_end_q : {start_q[SCHED_TIME_W-1:HALF_W], start_low_sum[HALF_W-1:0]};
-        remain_q <= wrap ? cycle_q : remain_q - interval;
+      if (fetched_q) begin
+        index_q  <= wrap_q ? '0 : index_q + INDEX_W'(1);
+        start_q  <= start_after;
+        remain_q <= wrap_q ? cycle_q : remain_less_q;
       end else if (start_high_due_q) begin
         start_q[SCHED_TIME_W-1:HALF_W] <= start_q[SCHED_TIME_W-1:HALF_W] + HALF_W'(1);
       end
@@ -292,8 +374,8 @@ module kt_egress_sched_lookahead
     always_ff @(posedge clk) begin
       if (load_new) begin
         slot_start[slot] <= start_q;
-        slot_gates[slot] <= ram_data.gates;
-        slot_op[slot]    <= 2'(ram_data.op);
+        slot_gates[slot] <= fetched_gates_q;
+        slot_op[slot]    <= fetched_op_q;
         slot_first[slot] <= first_q;
         slot_bank[slot]  <= bank_q;
         slot_index[slot] <= index_q;
