@@ -22,8 +22,8 @@ module kt_egress_sched_cbs
 );
 
   localparam int unsigned CREDIT_W = CBS_CREDIT_W;
+  // Wide enough for the credit, the fall of eight octets and three terms
   localparam int unsigned SUM_W = CREDIT_W + BYTES_W + 2;
-  localparam int unsigned HALF_W = SUM_W / 2;
 
   typedef logic signed [CREDIT_W-1:0] credit_t;
   typedef logic signed [SUM_W-1:0] sum_t;
@@ -193,13 +193,7 @@ module kt_egress_sched_cbs
 
   function automatic logic [SUM_W-1:0] split_sum(input logic [SUM_W-1:0] first,
                                                  input logic [SUM_W-1:0] second);
-    logic [        HALF_W:0] low;
-    logic [SUM_W-HALF_W-1:0] high;
-    logic [SUM_W-HALF_W-1:0] high_plus;
-    low = {1'b0, first[HALF_W-1:0]} + {1'b0, second[HALF_W-1:0]};
-    high = first[SUM_W-1:HALF_W] + second[SUM_W-1:HALF_W];
-    high_plus = first[SUM_W-1:HALF_W] + second[SUM_W-1:HALF_W] + 1'b1;
-    return {low[HALF_W] ? high_plus : high, low[HALF_W-1:0]};
+    return prefix_sum(first, second, 1'b0);
   endfunction
 
   // The case of the credit's next value is decoded here, so that only the sign check of the

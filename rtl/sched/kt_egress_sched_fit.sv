@@ -47,8 +47,8 @@ module kt_egress_sched_fit
     split_t        result;
     logic   [32:0] low_difference;
     logic   [32:0] high_difference;
-    low_difference = {1'b0, target[31:0]} - {1'b0, now[31:0]};
-    high_difference = {1'b0, target[63:32]} - {1'b0, now[63:32]};
+    low_difference = difference(target[31:0], now[31:0]);
+    high_difference = difference(target[63:32], now[63:32]);
     result.low = low_difference[SLACK_W-1:0];
     result.low_big = |low_difference[31:SLACK_W];
     result.borrow = low_difference[32];
@@ -201,5 +201,33 @@ module kt_egress_sched_fit
       end
     end
   end
+
+  // ARITHMETIC
+  // The differences find their borrows by a parallel prefix, because a ripple of 33 bits
+  // after the wide fan-out of the time does not fit a core cycle. Bit 32 is the borrow.
+  function automatic logic [32:0] difference(input logic [31:0] target, input logic [31:0] now);
+    logic [32:0] first;
+    logic [32:0] second;
+    logic [32:0] half;
+    logic [32:0] generated;
+    logic [32:0] propagated;
+    logic [32:0] carries;
+    first = {1'b0, target};
+    second = {1'b1, ~now};
+    half = first ^ second;
+    generated = first & second;
+    propagated = half;
+    for (int distance = 1; distance < 33; distance = distance * 2) begin
+      for (int index = 32; index >= distance; index--) begin
+        generated[index]  = generated[index] | (propagated[index] & generated[index-distance]);
+        propagated[index] = propagated[index] & propagated[index-distance];
+      end
+    end
+    carries[0] = 1'b1;
+    for (int index = 1; index < 33; index++) begin
+      carries[index] = generated[index-1] | propagated[index-1];
+    end
+    return half ^ carries;
+  endfunction
 
 endmodule

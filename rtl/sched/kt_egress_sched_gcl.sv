@@ -275,7 +275,7 @@ module kt_egress_sched_gcl
       read_limit_1_q <= '0;
       read_limit_q   <= '0;
     end else begin
-      now_lead_q     <= now_ns + ARM_LEAD_NS;
+      now_lead_q     <= plus_lead(now_ns);
       read_limit_1_q <= now_lead_q;
       read_limit_q   <= read_limit_1_q;
     end
@@ -568,5 +568,25 @@ module kt_egress_sched_gcl
   assign running      = walker_running;
   assign error_event  = event_q;
   assign switch_event = walker_switch;
+
+  // ARITHMETIC
+  // ARM_LEAD_NS is a single bit, so the lead is an increment of the bits above it, whose
+  // carries are found by a parallel prefix of their ANDs instead of a ripple of 52 bits.
+  function automatic sched_time_t plus_lead(sched_time_t value);
+    localparam int unsigned LEAD_BIT = $clog2(ARM_LEAD_NS);
+    localparam int unsigned UPPER_W = SCHED_TIME_W - LEAD_BIT;
+    logic [UPPER_W-1:0] upper;
+    logic [UPPER_W-1:0] ones;
+    logic [UPPER_W-1:0] carries;
+    upper = value[SCHED_TIME_W-1:LEAD_BIT];
+    ones  = upper;
+    for (int distance = 1; distance < UPPER_W; distance = distance * 2) begin
+      for (int index = UPPER_W - 1; index >= distance; index--) begin
+        ones[index] = ones[index] & ones[index-distance];
+      end
+    end
+    carries = {ones[UPPER_W-2:0], 1'b1};
+    return {upper ^ carries, value[LEAD_BIT-1:0]};
+  endfunction
 
 endmodule

@@ -108,14 +108,20 @@ module kt_egress_sched_lookahead
   logic [SLOTS-1:0] slot_bank;
   logic [INDEX_W-1:0] slot_index[SLOTS];
 
-  // Times are compared in halves, so that the two 32-bit compares run side by side.
+  // A time is at or after a start when the time less the start does not borrow. The borrow
+  // is found by a parallel prefix, so that a compare of 64 bits takes six levels.
   function automatic logic at_or_after(sched_time_t time_value, sched_time_t start);
-    logic [HALF_W-1:0] time_high;
-    logic [HALF_W-1:0] start_high;
-    time_high  = time_value[SCHED_TIME_W-1:HALF_W];
-    start_high = start[SCHED_TIME_W-1:HALF_W];
-    return time_high > start_high ||
-        (time_high == start_high && time_value[HALF_W-1:0] >= start[HALF_W-1:0]);
+    sched_time_t generated;
+    sched_time_t propagated;
+    generated  = time_value & ~start;
+    propagated = ~(time_value ^ start);
+    for (int distance = 1; distance < SCHED_TIME_W; distance = distance * 2) begin
+      for (int index = SCHED_TIME_W - 1; index >= distance; index--) begin
+        generated[index]  = generated[index] | (propagated[index] & generated[index-distance]);
+        propagated[index] = propagated[index] & propagated[index-distance];
+      end
+    end
+    return generated[SCHED_TIME_W-1] | propagated[SCHED_TIME_W-1];
   endfunction
 
   // The sums of a fetched entry find their carries by a parallel prefix, because they
