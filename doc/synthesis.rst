@@ -333,12 +333,11 @@ seconds were split into halves, met the core clock at every endpoint: 1,032,046 
 150 ps that we keep for layout. The table above is from the earlier run.
 
 Release 2 adds the gate lists, fit checks and shapers to ``kt_egress_sched`` and commit
-at start to ``kt_bm`` and ``kt_tx_mm``. One ``make synth`` run of the release-2 RTL (the
-egress scheduler's shaper and lookahead as on commit d08a1e0, every other file as on
-commit 6e4a102, which differs only in the shaper) gives these figures. The scheduler
-misses the core clock after two attempts at its paths (known issues).
+at start to ``kt_bm`` and ``kt_tx_mm``. One run of ``make BUILD=build/stm synth`` with
+``SYNTH_THREADS=3`` on the RTL of commit c5373d7, after a third pass at the scheduler's
+paths, gives these figures.
 
-.. list-table:: Release 2 at the slow corner (``make synth``, RTL of commit d08a1e0)
+.. list-table:: Release 2 at the slow corner (``make synth``, RTL of commit c5373d7)
    :header-rows: 1
 
    * - Unit
@@ -350,84 +349,92 @@ misses the core clock after two attempts at its paths (known issues).
      - Endpoints that miss
    * - ``kt_rx_mm``
      - 6
-     - 142,097
+     - 141,906
      - 29,304
      - 0
-     - 257
+     - 136
      - 0
    * - ``kt_tx_mm``
      - 6
-     - 215,775
+     - 215,690
      - 51,360
      - 0
-     - 351
+     - 454
      - 0
    * - ``kt_port_ctl``
      - 6
-     - 50,496
+     - 50,170
      - 9,798
      - 0
-     - 1,030
+     - 1,015
      - 0
    * - ``kt_classifier``
      - 1
-     - 34,359
+     - 34,737
      - 8,959
      - 0
-     - 428
+     - 478
      - 0
    * - ``kt_fdb``
      - 1
-     - 104,356
-     - 22,751
+     - 102,887
+     - 22,753
      - 16
-     - 383
+     - 347
      - 0
    * - ``kt_bm``
      - 1
-     - 363,995
+     - 362,666
      - 78,507
      - 520
-     - 13
+     - 161
      - 0
    * - ``kt_egress_sched``
      - 1
-     - 164,393
-     - 26,358
+     - 183,730
+     - 26,844
      - 24
-     - -377
-     - 359
+     - 97
+     - 0
    * - ``kt_host``
      - 1
-     - 18,713
+     - 18,811
      - 4,837
      - 0
-     - 200
+     - 59
      - 0
    * - ``kt_time``
      - 1
-     - 12,437
-     - 3,256
+     - 12,447
+     - 3,257
      - 0
-     - -47
-     - 2
+     - 75
+     - 0
    * - ``kt_switch`` (whole)
      - 1
-     - 1,212,116
-     - 263,130
+     - 1,228,429
+     - 263,619
      - 560
-     - -377
-     - 361
+     - 59
+     - 0
 
-The receive and transmit clocks keep 1,383 ps and 1,619 ps. In the scheduler the worst
-paths run from the gate list RAM's read row to the lookahead's cycle end (-377 ps), through
-the shapers' credit loop (-250 ps, 123 registers) and into the fit checks' split
-differences. A first pass at the scheduler's paths met the clock in a synthesis of the unit
-alone (``make pnr-synth-kt_egress_sched``, 4 ps), but not in the whole switch. A second
-pass, at the shapers' credit loop and the lookahead's window search, brought the shapers
-from -414 ps to -250 ps and the window search from -264 ps to a pass. The time unit's two endpoints (-47 ps, in the nanosecond
-register of its clock) met by 31 ps in the release-1 run and move by a few hundred
-picoseconds from run to run, as noted above.
+The receive and transmit clocks keep 1,523 ps and 1,574 ps. Before the third pass, the
+same target on commit 7a271c4 gave the figures that this table held before: the scheduler
+missed by 377 ps at 359 endpoints and the time unit by 47 ps at 2, 361 endpoints in all,
+with 1,212,116 cells. On the scheduler's worst paths every add and compare was built as a ripple
+of full adders: from the gate list RAM's read row through the lookahead's cut compare to its
+cycle end (-377 ps), around the shapers' credit loop (-250 ps), and from the schedule time
+into the fit checks' split differences. The third pass registers each list entry from the
+RAM with its sums and cut before it moves the lookahead, which now reads one entry every
+three core cycles (see the scheduler note), and takes the lookahead's base and limit
+compares from registers. The credit sums, the fit checks' differences, the lookahead's time
+compares, the lead time of the gate list registers and the shapers' fall find their carries
+by a parallel prefix. With only the lookahead and the credit loop changed (commit 603d68f)
+the scheduler still missed by 200 ps at 128 endpoints, all starting at the schedule time
+``u_clock.now_ns``. With the whole pass every endpoint of the switch meets the core clock.
+The host (59 ps), the time unit (75 ps), the scheduler (97 ps, eight endpoints of the fit
+checks' split differences) and the receive MAC Merge (136 ps) keep less than the 150 ps that
+we hold back for layout.
 
 The runt filters (``kt_rx_mm_runt_filter``, two per port) are not kept as levels. Only
 their 28,560 flops carry their names, and their logic counts with the top level.
