@@ -82,7 +82,10 @@ window only from a ``SET_AND_HOLD`` entry of its own.
 Arming is refused, and ``GATE_STATUS`` flags why, in these cases:
 
 * ``B`` is less than ``ARM_LEAD_NS`` (4,096 ns) after the time at the arming write, so the
-  lookahead could not read across it (``ERR_PAST``). Finding the next cycle start of a
+  lookahead could not read across it (``ERR_PAST``). The time is taken when the write
+  reaches the port's gate list, a few core cycles after the register access, or up to eight
+  cycles later while a base time written just before is still being converted. A base time
+  within a few cycles of the limit can therefore be accepted or refused. Finding the next cycle start of a
   base time in the past would need a divide, so software must give a future base time.
 * The cycle time is zero, or the length is zero or above ``GCL_DEPTH`` (``ERR_CONFIG``).
 * A list is already armed (``ERR_BUSY``). ``STOP`` cancels it.
@@ -105,7 +108,9 @@ gates take ``GATE_DEFAULT`` (reset 0xFF, all open), HOLD from the schedule is re
 the fit checks see no gate close and no express window, which is the behavior of release 1.
 An armed list is read ahead before its base time even when no list runs, so the fit checks
 and the scheduled HOLD see its first gate closes and its first window while the gates still
-take ``GATE_DEFAULT``.
+take ``GATE_DEFAULT``. A ``STOP`` and a write of ``GATE_DEFAULT`` take effect within a few core cycles, and
+no fit check can foresee them, so a frame already started can run on past a gate that they
+close.
 
 A step of the PTP time (the ``step`` pulse of the time bus) stops the running list and
 cancels an armed list on every port, and flags ``STEP_STOP`` where a list was running or

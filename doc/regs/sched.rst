@@ -271,12 +271,12 @@ bits with 12 fraction bits.
      - ``IDLE_SLOPE``
      - RW
      - 0
-     - Unsigned rise per core cycle.
+     - Unsigned rise per core cycle, all 32 bits.
    * - +0x08
      - ``SEND_SLOPE``
      - RW
      - 0
-     - Unsigned fall per octet sent.
+     - Unsigned fall per octet sent, all 32 bits.
    * - +0x0C
      - ``HI_CREDIT``
      - RW
@@ -292,5 +292,10 @@ bits with 12 fraction bits.
      - RO
      - 0
      - Signed credit of the shaper now. It is cleared when the shaper is disabled.
+
+Software must keep ``HI_CREDIT`` at 0 or above and ``LO_CREDIT`` at 0 or below. Other
+values are taken as written: the credit is clamped to ``LO_CREDIT`` and ``HI_CREDIT``, so a
+negative ``HI_CREDIT`` keeps the class ineligible and a positive ``LO_CREDIT`` leaves it
+unshaped, and with ``HI_CREDIT`` below ``LO_CREDIT`` the credit is held at ``LO_CREDIT``.
 
 All other offsets of the window answer with an error.
