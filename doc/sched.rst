@@ -107,10 +107,10 @@ While no list runs and none is armed (after reset, after ``STOP`` or after a ste
 gates take ``GATE_DEFAULT`` (reset 0xFF, all open), HOLD from the schedule is released, and
 the fit checks see no gate close and no express window, which is the behavior of release 1.
 An armed list is read ahead before its base time even when no list runs, so the fit checks
-and the scheduled HOLD see its first gate closes and its first window while the gates still
-take ``GATE_DEFAULT``. A ``STOP`` and a write of ``GATE_DEFAULT`` take effect within a few core cycles, and
-no fit check can foresee them, so a frame already started can run on past a gate that they
-close.
+and the scheduled HOLD see its first gate closes and its first window while the gates
+still take ``GATE_DEFAULT``. A ``STOP`` and a write of ``GATE_DEFAULT`` take effect within
+a few core cycles, and no fit check can foresee them, so a frame already started can run
+on past a gate that they close.
 
 A step of the PTP time (the ``step`` pulse of the time bus) stops the running list and
 cancels an armed list on every port, and flags ``STEP_STOP`` where a list was running or

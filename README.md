@@ -91,8 +91,8 @@ design review with its cases in `doc/design_review.rst`.
 | Line and branch coverage of the RTL | 90% per unit | 98.9% of lines and 98.0% of branches over the design, every unit at least 96.1% and 92.4% | `make coverage` |
 | Cover points of the test plan | every point hit | 71 of 71 | `make coverage` |
 | Protocol models | no error | MAC Merge 76,263 and 62,399 states, FIFO reset handshake 418,947 states, no error | `make model` (outside CI) |
-| Core clock at the slow corner, full size, before layout | 2,778 ps, 150 ps kept for layout | missed in the egress scheduler, -377 ps at 359 endpoints (gate list lookahead, shaper credit loop, fit checks), and in the time unit, -47 ps at 2 endpoints. Every other unit meets, the buffer manager by 13 ps (known issue) | `make synth` (outside CI) |
-| Cells, flops and macros, full size | | 1,212,116 cells, 263,130 flops, 560 macros | `make synth` (outside CI) |
+| Core clock at the slow corner, full size, before layout | 2,778 ps, 150 ps kept for layout | met, worst 59 ps, no endpoint misses. The host (59 ps), the time unit (75 ps), the egress scheduler (97 ps) and the receive MAC Merge (136 ps) keep less than the 150 ps (known issue) | `make synth` (outside CI) |
+| Cells, flops and macros, full size | | 1,228,429 cells, 263,619 flops, 560 macros | `make synth` (outside CI) |
 | Layout, unit by unit, both corners, equivalence of the routed netlist (release 1.0 RTL) | no miss | 18 of 22 layouts met and proved, the allocator met with its equivalence not decided, 3 miss. Not rerun for release 2 | `make pnr` (outside CI) |
 | Gate-level reset from X, and a top-level test on the netlist (release 1.0 RTL) | every control output known, test passes | reset passes over 8 start seeds of the FIFO handshake flops (2 ports), smoke (2 ports) and express latency (3 ports, worst 308.6 ns) pass. Not rerun for release 2 | `make gls` (outside CI) |
 
@@ -125,17 +125,20 @@ preemptable octet in an express window) with preemption active and not active an
 addFragSize 0 and 3, timestamps within one 0.8 ns octet time of the model, and the
 release-2 review cases (`doc/design_review.rst`), and release 1's line-rate and latency
 tests still pass with commit at start. The whole switch is synthesized with the release-2
-logic, and the egress scheduler misses the core clock after two passes at its paths
-(known issues). The layouts and gate-level checks of release 1.0 were not rerun on the
-release-2 RTL.
+logic and meets the core clock at the slow corner, four units with less than the margin
+that we keep for layout (known issues).
 
 ## Tests
 
 The test command, which CI runs through `.ci/run`:
 
 ```
-make lint test elab formal mutants coverage
+make long-first lint test elab formal mutants coverage
 ```
+
+CI runs it with `-k -j$(nproc)`. The goal `long-first` starts the longest jobs (the
+top-level runs, the coverage builds of the switch and the buffer manager and the three
+longest proofs) ahead of the others, so that they do not finish last.
 
 - `lint`: Verilator `-Wall` and slang on the shipped builds (default, 2 ports with 4,096
   cells, 8 ports).
@@ -144,13 +147,14 @@ make lint test elab formal mutants coverage
   `kt_time_local`, the scheduler and its gate lists), the package code-distance test, the
   own tests of the MAC Merge, PTP and gate list models, the RAM wrappers in both their
   array and macro forms, and the top-level tests with six link partners built from the C++
-  reference model, the time, gate and shaper tests among them, and a 2-port build with
-  16-entry gate lists.
+  reference model, the time, gate, shaper, commit-at-start and release-2 register tests
+  among them, and a 2-port build with 16-entry gate lists.
   Assertions are on in every run.
 - `elab`: synthesis lint of the whole design for latches, loops, and undriven or multiply
   driven nets.
-- `formal`: SymbiYosys proofs at small sizes of the descriptor queues, the reference
-  counts, the marking-change rule, the classifier's decision order and the clock-crossing
+- `formal`: SymbiYosys proofs at small sizes of the descriptor queues and the reference
+  counts under commit at start, a stream reader with starts, refusals and link drops, the
+  marking-change rule, the classifier's decision order and the clock-crossing
   FIFO, and a seeded simulation of each proof harness with the same assertions
   (`doc/formal.rst`).
 - `mutants`: the 44 drawn one-line faults, each run against its test (`doc/mutants.rst`).
@@ -176,10 +180,15 @@ Each line is a missed target, a feature not yet built, a check not yet met or a 
 found by a test, a proof or a reading of the design.
 
 - Release 3 (streams with gates and meters, FRER, the power work) is not started.
-- Commit at start is checked in simulation only (`make test-bm` refuse_random,
-  refuse_link_down, `make test-top`). The queue and reference count proofs are unchanged
-  and do not cover refusals, and the readers, the pops at start and the frees of fetched
-  cells have no proof. A refused frame is fetched again (up to four cells per refusal),
+- Commit at start: the queue proofs cover picks, refusals and pops at start (bounded,
+  depths 22 and 14), and the reference counts with count-only and tentative reads and one
+  stream reader with starts, refusals, link drops and held cells are proved in full
+  (`make formal`). The pops of several streams and the free slot of held cells in
+  `kt_bm_egress` have no proof and are checked in simulation (`make test-bm` refuse_random,
+  refuse_link_down, `make test-top` commit_multicast, commit_all_ports, commit_link_down,
+  commit_domain_resets, commit_core_reset, commit_fit_sweep). No port or register counts
+  refusals, so the top-level tests bring them about by the rules and check the buffer's
+  counters afterwards. A refused frame is fetched again (up to four cells per refusal),
   and those reads take slots from the cell writes, so very frequent refusals under heavy
   ingress could truncate frames. If all 13 streams start in one cycle, the last pop waits
   12 cycles, so the start-to-next-cells loop (13 cycles measured for 64-octet frames) could
@@ -189,7 +198,9 @@ found by a test, a proof or a reading of the design.
   fetched again once per frame.
 - Gate lists (`doc/sched.rst`): the scheduled HOLD rises on time only when the window's
   SET_AND_HOLD entry is buffered three cycles before ``H`` (fewer than seven entries
-  between ``H`` and the window). A third entry within one core cycle takes effect one edge
+  between ``H`` and the window). That bound was worked out when the lookahead read an
+  entry every two cycles, and was not worked out again for the retimed lookahead, which
+  reads one every three. The unit and top-level gate tests still see every edge land. A third entry within one core cycle takes effect one edge
   late, HOLD can stay high one cycle after a one-cycle window, and a list whose intervals
   are all zero never switches over. A step of the PTP time stops the lists, and software
   arms them again. The unit testbench of the gate lists and its model were written
@@ -215,13 +226,14 @@ found by a test, a proof or a reading of the design.
   one-line change of its free path. The whole switch and the buffer manager at 16,384
   cells have no layout, and the time mark's bound is checked inside each MAC Merge
   layout only, not on the wire from the time unit.
-- Timing at 360 MHz, slow corner, before layout (`make synth`, `doc/synthesis.rst`): the
-  egress scheduler misses the core clock by 377 ps at 359 endpoints after two passes at
-  its paths. The worst run from the gate list RAM's read row to the lookahead's cycle end,
-  through the shapers' credit loop (-250 ps) and into the fit checks. The time unit misses
-  by 47 ps at two endpoints (it met by 31 ps in the release-1 run), and the buffer manager
-  keeps 13 ps, less than the 150 ps that we hold back for layout. A unit's worst slack
-  moves by up to about 380 ps from run to run.
+- Timing at 360 MHz, slow corner, before layout (`make synth`, `doc/synthesis.rst`): every
+  unit meets, but the host (59 ps), the time unit (75 ps), the egress scheduler (97 ps,
+  the fit checks' differences from the schedule time) and the receive MAC Merge (136 ps)
+  keep less than the 150 ps that we hold back for layout. A unit's worst slack moves by up
+  to about 380 ps from run to run.
+- CI aims at half an hour and takes about 45 minutes on 8 cores. It is bound by processor
+  time (about 320 CPU-minutes, most of it the top-level and coverage simulations and
+  three proofs), and no check was dropped to shorten it.
 - The release-2 RTL has no layout and no gate-level run. The scheduler's layout in
   `doc/layout.rst` is that of release 1 (5,758 cells), and the buffer manager's egress
   block, the transmit MAC Merge and the host changed for commit at start and the timed
@@ -270,10 +282,11 @@ found by a test, a proof or a reading of the design.
   passed by a few cells.
 - The scheduler window shows no queue depths, because the scheduler interface carries none.
 - `make formal` proves the descriptor queues, the marking-change rule, the classifier and
-  the FIFO to bounded depths and the reference counts in full (`doc/formal.rst`). The FIFO
-  with resets at any edge is proved to 54 steps, which covers the power-up handshake and a
-  second reset anywhere in it but not several complete handshakes. Later resets rest on the
-  Murphi model (`make model`, `doc/fifo_reset_model.rst`). The time unit has no proof.
+  the FIFO to bounded depths, and the reference counts and a stream reader in full
+  (`doc/formal.rst`). The FIFO with resets at any edge is proved to 54 steps, which covers
+  the power-up handshake and a second reset anywhere in it but not several complete
+  handshakes. Later resets rest on the Murphi model (`make model`,
+  `doc/fifo_reset_model.rst`). The time unit has no proof.
 - Mutants: two rows are waived with reasons (19 and 21) and three are proved equivalent
   (10, 27 and 43), see `doc/mutants.rst`.
 - The six link partners and the switch's expected values share one C++ MAC Merge model,
