@@ -75,7 +75,7 @@ $(TOP_BUILD)/$(1)/run/$(4).ok: $(TOP_BUILD)/$(1)/kt_tb
 		--out $(TOP_BUILD)/$(1)/run/$(4) $(3) > $(TOP_BUILD)/$(1)/run/$(4).log 2>&1 && \
 		dv/scripts/check_pcap.sh $(TOP_BUILD)/$(1)/run/$(4) >> $(TOP_BUILD)/$(1)/run/$(4).log 2>&1; \
 	then \
-		grep -E '^(line rate|express latency|reassembly|preemption corners|hold sweep|gate |shaper |strict two|timed apply|admission|link fault|bad repeater|smoke|cpu port|reset bursts|core reset bursts|receive clock loss|receive clock and core reset|short gaps|runt burst|cpu stream|thresholds|traps|verification|port registers|host registers|time )' \
+		grep -E '^(line rate|express latency|reassembly|preemption corners|hold sweep|gate |shaper |strict two|timed apply|admission|link fault|bad repeater|smoke|cpu port|reset bursts|core reset bursts|receive clock loss|receive clock and core reset|short gaps|runt burst|cpu stream|thresholds|traps|verification|port registers|host registers|time |commit |r2 )' \
 			$(TOP_BUILD)/$(1)/run/$(4).log || true; \
 		echo "PASS: top_$(1)_$(4)"; touch $$@; \
 	else \
