@@ -6,9 +6,12 @@ in the RTL (old text, new text) with the test that must catch it. ``make mutants
 each fault to a copy of the tree under ``build/mutants/`` and runs that test there, never
 in the product. A fault is caught when its test fails, the testbench's cycle watchdog
 included. A build error or a wall-clock time-out is not a catch. The run of a row ends as
-soon as its log shows a failed test, because a caught fault needs only one. The runner counts a catch only
-when the log shows a test that ran and failed, so an error in the make files or a file
-missing from the copy is not a catch either.
+soon as its log shows a failed test, because a caught fault needs only one. Each row takes
+one of the job slots of the make that runs it and runs its test one job at a time, so
+nothing starts after the first failure, and in that mode ``test-top`` starts with the runs
+that read back registers and counters (registers, bad_repeater, forwarding). The runner
+counts a catch only when the log shows a test that ran and failed, so an error in the make
+files or a file missing from the copy is not a catch either.
 
 We drew the 30 lines once with ``dv/mutants/draw.sh``. It shuffles each unit's candidate
 lines with ``shuf`` from a fixed seed and takes each line's fault from a fixed list of
