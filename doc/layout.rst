@@ -43,9 +43,9 @@ The slack is taken after routing from the router's extracted parasitics, with pr
 clocks. The equivalence check compares the routed netlist with a reference written from
 the same sources, with the synthesis stages as hints. Registers may be merged or moved,
 as the check's replace mode allows. Macros are compared at their pins. The classifier and
-the writer, allocator and enqueue engine of the buffer manager are proved from their
-reset, held low for two cycles, because without it the checker finds no relation
-between the registers of the two netlists. On the two-clock
+the writer, allocator, enqueue engine and egress block of the buffer manager are checked
+from their reset, held low for two cycles, because without it the checker finds no
+relation between the registers of the two netlists. On the two-clock
 layouts the check of pulses on clocks, resets and crossings is off, because the checker
 cannot follow the crossings. These are covered by the constraints and the FIFO proofs.
 
@@ -110,7 +110,7 @@ the pointers and synchronizers of every FIFO in the unit by name, and we checked
 netlists that they catch both FIFOs of the transmit side.
 
 Each MAC Merge unit also holds a local time (``kt_time_local``) in its XGMII domain, which
-reads the ``mark`` of the time bus as bundled data. The time unit holds the mark for 97
+reads the ``mark`` of the time bus as bundled data. The time unit holds the mark for 69
 core cycles, and the local time reads it only after ``mark_toggle`` has passed a two-flop
 synchronizer, at least two XGMII cycles later. The toggle is cut like any other
 synchronized input. The mark ports have no load in the core domain, so they take no input
@@ -202,6 +202,17 @@ Each layout was run by its own make target, ``make BUILD=build/pnr pnr-<layout>`
 the commit named in its table. A layout that misses is listed with the path that misses.
 The fixes belong in the RTL, and no clock or budget was relaxed for them.
 
+Release 2 changed the time unit, the host interface, both MAC Merge units (the local time,
+and the start permits and reports of the transmit side), the scheduler and the buffer
+manager's egress block, and the cell writer had changed after its layout. These layouts
+were run again on the release-2 RTL with ``make BUILD=build/lay PNR_THREADS=2
+pnr-<layout>``, two threads each and at most two layouts at a time, on the commits in the
+summary. For every other layout, the commits that ``git log <commit>..HEAD`` finds over
+its file list touch only other blocks of that list, new definitions in the package
+(schedule time, gate list and shaper types, the time mark period) and new signals of the
+scheduler and MAC Merge interfaces, none of which the unit uses or takes in its modports,
+so their layouts were not rerun.
+
 .. list-table:: Summary
    :header-rows: 1
 
@@ -210,11 +221,11 @@ The fixes belong in the RTL, and no clock or budget was relaxed for them.
      - Routing and timing
      - Equivalence
    * - ``kt_rx_mm``
-     - c88fccb
+     - 7a271c4
      - met
      - proved
    * - ``kt_tx_mm``
-     - 8246c60
+     - 7a271c4
      - met
      - proved
    * - ``kt_port_ctl``
@@ -226,15 +237,15 @@ The fixes belong in the RTL, and no clock or budget was relaxed for them.
      - met
      - proved
    * - ``kt_egress_sched``
-     - 0f41715
-     - met
-     - proved
+     - 3318988
+     - misses: after one attempt 1,608 router DRC violations with 13 shorts and no parasitics, setup 265 ps and hold 0.4 ps after global routing
+     - proved, on the netlist with the violations
    * - ``kt_host``
-     - c88fccb
+     - 7a271c4
      - met
      - proved
    * - ``kt_time``
-     - d83904b
+     - 7a271c4
      - met
      - proved
    * - ``kt_rx_mm_runt_filter``
@@ -266,7 +277,7 @@ The fixes belong in the RTL, and no clock or budget was relaxed for them.
      - met
      - proved
    * - ``kt_bm_writer``
-     - f63d7bd
+     - 214075a
      - met
      - proved
    * - ``kt_bm_alloc``
@@ -286,9 +297,9 @@ The fixes belong in the RTL, and no clock or budget was relaxed for them.
      - met
      - proved
    * - ``kt_bm_egress``
-     - c3ea099
-     - misses: after two attempts 2,957 router DRC violations and hold -379 ps after global routing (second), setup met after global routing (second)
-     - not run
+     - df2ccb1
+     - misses: after two attempts 2,977 router DRC violations with 518 shorts and no parasitics (second), hold -55 ps and setup 12 ps after global routing (second)
+     - not decided, from its reset, stopped after 1,257 s
    * - ``kt_bm_regs``
      - 0a3b0f0
      - met
@@ -317,13 +328,42 @@ some pins from inside the macro and ran into the macro's M4 supply rails. With e
 edge 24 nm past an M5 track and a channel of its own, the allocator routed with no
 violation.
 
-The egress block still misses. With its 50 macros in columns at 25 % utilization the
-router left 2,957 violations after four rounds, most of them M4 and via spacing at the
-macro pins. The die is 279 um wide, and the clock tree reaches the registers 232 to
-567 ps late, so the inputs, whose minimum delay is 40 ps, need up to 550 ps of hold
-buffering. Hold repair stopped at its limit of 15,588 buffers with -379 ps left, and those
-buffers crowd the wires at the pins. The next step is the same floorplan on a smaller die,
-at 40 % as in the first layout, where the clock tree was short enough for hold.
+The egress block still misses. On the release-1 RTL, with its 50 macros in columns at
+25 % utilization, the router left 2,957 violations, most of them M4 and via spacing at the
+macro pins, and hold repair stopped at its limit of 15,588 buffers with -379 ps left,
+because on the 279 um die the clock tree reached the registers 232 to 567 ps late. The
+release-2 RTL (commit at start) was laid out twice more, at 36 % on a core of about
+234 um, with the column height taken from the core. In the first of these layouts the
+columns whose pin edges lay 1.5 to 1.8 um past a period of the core's M5 supply stripes
+(5.4 um) had 5 violations at their pins, the others 580 to 710 each, and the run was
+stopped after six rounds of detailed routing with 5,290 violations. The second puts every
+column at that phase. It cleared the spacing faults against the macro pins (3,951 of
+them in the first layout, none in the second), but the router still left 2,977
+violations in the channels in front of the pins, mostly cut, end-of-line and metal
+spacing and 518 shorts. The shorts keep the extraction from giving parasitics, so there
+is no timing after routing. After global routing setup met by 12 ps and hold missed by
+55 ps at ``tail_id_q``, after 16,323 hold buffers. The smaller die did not shorten the
+clock tree (latency 221 to 530 ps), so every input, with its minimum delay of 40 ps, still
+needs about 180 to 490 ps of hold buffering, and those buffers crowd the channels. The
+next steps are a clock tree that reaches the input registers early, or minimum input
+delays that carry the clock latency of the driving blocks, which only a layout of the
+whole buffer manager can give.
+
+The scheduler of release 2 (commit 3318988, with the scheduler's RTL of d08a1e0) has
+164,513 cells, 26,317 of them registers, and 24 macros of the gate lists, which the flow
+places itself. At 40 % the core is about 271 um wide. Synthesis estimated a miss of 54 ps
+in the credit loop of a shaper (``credit_q``), but after the clock tree setup met by
+215 ps. The clock tree reached the registers 199 to 515 ps late (skew 317 ps), and hold
+repair after the clock tree stopped at its limit of 36,349 buffers with -449 ps left at
+``bus_frac_q`` of the schedule clock, an input register of the time bus. After global
+routing another 17,258 hold buffers brought hold to +0.4 ps, with setup at 265 ps.
+Detailed routing stopped after four rounds with 1,608 violations, because the count no
+longer fell. 1,493 of them are on M4 at the pins of the macro groups that the flow had
+placed, and 13 are shorts, so the extraction gave no parasitics and the layout has no
+timing after routing. Placement and routing took 27 minutes. A second attempt was not
+run in the time we had. The next step is the placement by hand of the egress block,
+in columns with every pin edge at the same phase of the supply stripes, and the clock
+tree, which is as long as in the egress block, needs the same attention to hold.
 
 The cell RAM misses as well. Its 32 data macros of 256 words by 256 bits and its eight
 link macros take about 93,000 um2. In single columns with 13 um channels at 40 %, and with
@@ -344,45 +384,47 @@ keeps its own copy of pipeline stage 4 and holds the CAM, and it registers its d
 for the host sequencer and its pops of the learn queue and of the host sequencer. The
 host sequencer registers ``finished``, and the register block registers the command and
 the counter increments in front of its 48-bit adders. The database's layouts were run
-with ``BUILD=build/fdb``, and those of the MAC Merge units, the host interface, the runt
-filter and the buffer manager's meta RAM with ``BUILD=build/relayout``. The time unit's
-layout was run again on d83904b, which keeps the clock's seconds in halves of 24 bits
-(``doc/time.rst``). Its worst setup path at the slow corner is now ``u_ns_q`` to
-``pps_left_q`` of the clock, through the output stage's wrap and the seconds compare.
+with ``BUILD=build/fdb``, and those of the runt filter and the buffer manager's meta RAM
+with ``BUILD=build/relayout``. The time unit keeps the clock's seconds in halves of 24
+bits (``doc/time.rst``), and its worst setup path at the slow corner runs from ``u_ns_q``
+to ``pps_left_q`` of the clock, through the output stage's wrap and the seconds compare.
+The transmit MAC Merge keeps the least setup slack of the release-2 layouts that met,
+65 ps at the slow corner from ``core_rst_n`` to ``emac_in_start``, a path from an input
+of the switch to a unit port that has 559 ps between the two budgets.
 
-.. list-table:: Receive MAC Merge, one port (``make pnr-kt_rx_mm``, commit c88fccb)
+.. list-table:: Receive MAC Merge, one port (``make pnr-kt_rx_mm``, commit 7a271c4)
    :header-rows: 1
 
    * - Figure
      - Value
    * - Cells
-     - 24,975
+     - 25,342
    * - Macros
      - 0
    * - Area (um2)
-     - 3,532
+     - 3,559
    * - Utilization (%)
      - 42.1
    * - Worst setup slack, ``core_clk``, slow corner (ps)
      - 266
    * - Worst hold slack, ``core_clk``, slow corner (ps)
-     - 52
+     - 53
    * - Worst setup slack, ``core_clk``, fast corner (ps)
-     - 402
+     - 401
    * - Worst hold slack, ``core_clk``, fast corner (ps)
-     - 18
+     - 19
    * - Worst setup slack, ``xgmii_rx_clk``, slow corner (ps)
-     - 2,009
+     - 2,167
    * - Worst hold slack, ``xgmii_rx_clk``, slow corner (ps)
-     - 51
+     - 53
    * - Worst setup slack, ``xgmii_rx_clk``, fast corner (ps)
-     - 3,877
+     - 3,878
    * - Worst hold slack, ``xgmii_rx_clk``, fast corner (ps)
      - 18
    * - Gray pointer bound slack, slow / fast corner (ps)
-     - 1,837 / 1,925
+     - 1,839 / 1,926
    * - Time mark bound slack, slow / fast corner (ps)
-     - 151 / 1,115
+     - 274 / 1,166
    * - Router DRC violations
      - 0
    * - Unrouted nets
@@ -390,41 +432,41 @@ layout was run again on d83904b, which keeps the clock's seconds in halves of 24
    * - Equivalence of the routed netlist
      - proved (exit 0)
    * - Run time of placement and routing (min)
-     - 3
+     - 4
 
-.. list-table:: Transmit MAC Merge, one port (``make pnr-kt_tx_mm``, commit 8246c60)
+.. list-table:: Transmit MAC Merge, one port (``make pnr-kt_tx_mm``, commit 7a271c4)
    :header-rows: 1
 
    * - Figure
      - Value
    * - Cells
-     - 43,880
+     - 44,726
    * - Macros
      - 0
    * - Area (um2)
-     - 5,891
+     - 5,981
    * - Utilization (%)
-     - 46.2
+     - 46.4
    * - Worst setup slack, ``core_clk``, slow corner (ps)
-     - 280
+     - 65
    * - Worst hold slack, ``core_clk``, slow corner (ps)
-     - 45
+     - 47
    * - Worst setup slack, ``core_clk``, fast corner (ps)
-     - 407
+     - 300
    * - Worst hold slack, ``core_clk``, fast corner (ps)
-     - 18
+     - 14
    * - Worst setup slack, ``xgmii_tx_clk``, slow corner (ps)
-     - 2,183
+     - 2,103
    * - Worst hold slack, ``xgmii_tx_clk``, slow corner (ps)
-     - 48
+     - 14
    * - Worst setup slack, ``xgmii_tx_clk``, fast corner (ps)
-     - 3,566
+     - 3,490
    * - Worst hold slack, ``xgmii_tx_clk``, fast corner (ps)
-     - 16
+     - 19
    * - Gray pointer bound slack, slow / fast corner (ps)
-     - 1,837 / 1,925
+     - 1,785 / 1,905
    * - Time mark bound slack, slow / fast corner (ps)
-     - 153 / 1,116
+     - 197 / 1,126
    * - Router DRC violations
      - 0
    * - Unrouted nets
@@ -432,7 +474,7 @@ layout was run again on d83904b, which keeps the clock's seconds in halves of 24
    * - Equivalence of the routed netlist
      - proved (exit 0)
    * - Run time of placement and routing (min)
-     - 3
+     - 6
 
 .. list-table:: Port control, one port (``make pnr-kt_port_ctl``, commit 444a950)
    :header-rows: 1
@@ -494,7 +536,7 @@ layout was run again on d83904b, which keeps the clock's seconds in halves of 24
    * - Run time of placement and routing (min)
      - 2
 
-.. list-table:: Egress scheduler (``make pnr-kt_egress_sched``, commit 0f41715)
+.. list-table:: Egress scheduler of release 1 (``make pnr-kt_egress_sched``, commit 0f41715)
    :header-rows: 1
 
    * - Figure
@@ -524,27 +566,27 @@ layout was run again on d83904b, which keeps the clock's seconds in halves of 24
    * - Run time of placement and routing (min)
      - 3
 
-.. list-table:: Host interface (``make pnr-kt_host``, commit c88fccb)
+.. list-table:: Host interface (``make pnr-kt_host``, commit 7a271c4)
    :header-rows: 1
 
    * - Figure
      - Value
    * - Cells
-     - 22,389
+     - 24,765
    * - Macros
      - 0
    * - Area (um2)
-     - 2,882
+     - 3,194
    * - Utilization (%)
-     - 48.9
+     - 48.3
    * - Worst setup slack, ``core_clk``, slow corner (ps)
-     - 396
+     - 255
    * - Worst hold slack, ``core_clk``, slow corner (ps)
-     - 49
+     - 45
    * - Worst setup slack, ``core_clk``, fast corner (ps)
-     - 463
+     - 397
    * - Worst hold slack, ``core_clk``, fast corner (ps)
-     - 20
+     - 16
    * - Router DRC violations
      - 0
    * - Unrouted nets
@@ -554,27 +596,27 @@ layout was run again on d83904b, which keeps the clock's seconds in halves of 24
    * - Run time of placement and routing (min)
      - 2
 
-.. list-table:: Time unit, 6 ports (``make pnr-kt_time``, commit d83904b)
+.. list-table:: Time unit, 6 ports (``make pnr-kt_time``, commit 7a271c4)
    :header-rows: 1
 
    * - Figure
      - Value
    * - Cells
-     - 15,866
+     - 15,814
    * - Macros
      - 0
    * - Area (um2)
-     - 2,084
+     - 2,088
    * - Utilization (%)
      - 47.1
    * - Worst setup slack, ``core_clk``, slow corner (ps)
-     - 664
+     - 713
    * - Worst hold slack, ``core_clk``, slow corner (ps)
-     - 38
+     - 35
    * - Worst setup slack, ``core_clk``, fast corner (ps)
-     - 1,053
+     - 1,088
    * - Worst hold slack, ``core_clk``, fast corner (ps)
-     - 16
+     - 15
    * - Router DRC violations
      - 0
    * - Unrouted nets
@@ -794,27 +836,27 @@ layout was run again on d83904b, which keeps the clock's seconds in halves of 24
    * - Run time of placement and routing (min)
      - 2
 
-.. list-table:: Buffer manager cell writer, one context (``make pnr-kt_bm_writer``, commit f63d7bd)
+.. list-table:: Buffer manager cell writer, one context (``make pnr-kt_bm_writer``, commit 214075a)
    :header-rows: 1
 
    * - Figure
      - Value
    * - Cells
-     - 16,921
+     - 16,815
    * - Macros
      - 0
    * - Area (um2)
-     - 2,295
+     - 2,286
    * - Utilization (%)
-     - 43.7
+     - 43.5
    * - Worst setup slack, ``core_clk``, slow corner (ps)
-     - 417
+     - 407
    * - Worst hold slack, ``core_clk``, slow corner (ps)
-     - 45
+     - 43
    * - Worst setup slack, ``core_clk``, fast corner (ps)
-     - 892
+     - 894
    * - Worst hold slack, ``core_clk``, fast corner (ps)
-     - 21
+     - 22
    * - Router DRC violations
      - 0
    * - Unrouted nets
@@ -822,7 +864,7 @@ layout was run again on d83904b, which keeps the clock's seconds in halves of 24
    * - Equivalence of the routed netlist
      - proved (exit 0)
    * - Run time of placement and routing (min)
-     - 2
+     - 5
 
 .. list-table:: Buffer manager allocator (``make pnr-kt_bm_alloc``, commit c3ea099)
    :header-rows: 1

@@ -78,6 +78,7 @@ LAYOUT_EQ_RESETS_kt_classifier := core_rst_n
 LAYOUT_EQ_RESETS_kt_bm_writer := rst_n
 LAYOUT_EQ_RESETS_kt_bm_alloc := rst_n
 LAYOUT_EQ_RESETS_kt_bm_enqueue := rst_n
+LAYOUT_EQ_RESETS_kt_bm_egress := rst_n
 
 # The classifier reads past the end of an array only in states that no run from reset
 # reaches (a reason register before its first load, a port above the CPU port), so such a
