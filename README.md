@@ -93,8 +93,8 @@ design review with its cases in `doc/design_review.rst`.
 | Protocol models | no error | MAC Merge 76,263 and 62,399 states, FIFO reset handshake 418,947 states, no error | `make model` (outside CI) |
 | Core clock at the slow corner, full size, before layout | 2,778 ps, 150 ps kept for layout | met, worst 59 ps, no endpoint misses. The host (59 ps), the time unit (75 ps), the egress scheduler (97 ps) and the receive MAC Merge (136 ps) keep less than the 150 ps (known issue) | `make synth` (outside CI) |
 | Cells, flops and macros, full size | | 1,228,429 cells, 263,619 flops, 560 macros | `make synth` (outside CI) |
-| Layout, unit by unit, both corners, equivalence of the routed netlist (release 1.0 RTL) | no miss | 18 of 22 layouts met and proved, the allocator met with its equivalence not decided, 3 miss. Not rerun for release 2 | `make pnr` (outside CI) |
-| Gate-level reset from X, and a top-level test on the netlist (release 1.0 RTL) | every control output known, test passes | reset passes over 8 start seeds of the FIFO handshake flops (2 ports), smoke (2 ports) and express latency (3 ports, worst 308.6 ns) pass. Not rerun for release 2 | `make gls` (outside CI) |
+| Layout, unit by unit, both corners, equivalence of the routed netlist | no miss | 17 of 22 layouts met and proved, the time unit, host, both MAC Merge units and the cell writer among them on the release-2 RTL. The allocator met with its equivalence not decided, and 4 miss (scheduler, cell RAM, egress block, meta RAM) | `make pnr` (outside CI) |
+| Gate-level reset from X, and a top-level test on the netlist (release-2 RTL, commit 1e9288c) | every control output known, test passes | reset passes over 8 start seeds of the 96 FIFO handshake flops (2 ports, pps and the gate and HOLD outputs checked too), smoke (2 ports) and express latency (3 ports, worst 321.4 ns) pass | `make gls` (outside CI) |
 
 Synthesis figures per unit are in `doc/synthesis.rst`, layout figures in `doc/layout.rst`,
 coverage in `doc/coverage.rst` and proofs in `doc/formal.rst`.
@@ -112,8 +112,8 @@ buffer manager at 16,384 cells are not laid out. The release's misses are in the
 issues below, each with its figure. None of the known issues is a data corruption or a
 hang.
 
-Of the 22 layouts, 18 meet both corners with their routed netlists proved equal to the
-RTL. The buffer manager's allocator meets both corners, but its equivalence check was not
+On the release-1.0 RTL, 18 of the 22 layouts met both corners with their routed netlists
+proved equal to the RTL. The buffer manager's allocator meets both corners, but its equivalence check was not
 decided. Its cell RAM, egress block and meta RAM miss (known issues).
 
 ## Release 2
@@ -126,7 +126,11 @@ addFragSize 0 and 3, timestamps within one 0.8 ns octet time of the model, and t
 release-2 review cases (`doc/design_review.rst`), and release 1's line-rate and latency
 tests still pass with commit at start. The whole switch is synthesized with the release-2
 logic and meets the core clock at the slow corner, four units with less than the margin
-that we keep for layout (known issues).
+that we keep for layout (known issues). The layouts of the units that release 2 changed and
+the gate-level checks were run again on the release-2 RTL. The time unit, the host, both
+MAC Merge units and the cell writer meet both corners with their routed netlists proved
+equal to the RTL, and the gate-level checks pass. The layouts of the scheduler and of the
+buffer manager's egress block miss (known issues).
 
 ## Tests
 
@@ -215,17 +219,21 @@ found by a test, a proof or a reading of the design.
 - The four runs of the gate target take about 16 CPU-minutes each and run in `test-top`
   only, not under coverage (`dv/coverage/coverage.mk`).
 - Layout (`make pnr`, `doc/layout.rst`) is done unit by unit, with each port between units
-  given half the core period. Three blocks of the buffer manager miss after two attempts
-  each. The cell RAM's global routing does not finish, because a bank's read and write
-  buses do not fit its channel (6,330 nets across 5,188 tracks). The egress block leaves
-  2,957 router DRC violations and -379 ps of hold after global routing, because on its
-  279 um die the clock tree reaches the registers up to 567 ps late. The meta RAM (32
-  macros at 4,096 cells) leaves 2,484 router DRC violations, with 334 ps of setup slack
-  after global routing. The allocator meets both corners, but the equivalence check of
-  its routed netlist stopped undecided after 3,365 s. The writer's layout predates a
-  one-line change of its free path. The whole switch and the buffer manager at 16,384
-  cells have no layout, and the time mark's bound is checked inside each MAC Merge
-  layout only, not on the wire from the time unit.
+  given half the core period. Four layouts miss. The scheduler of release 2 (one attempt,
+  on its RTL before the third timing pass) leaves 1,608 router DRC violations, 1,493 of
+  them on M4 at the pins of its 24 gate list macros, which the flow placed itself, and 13
+  shorts, so it has no timing after routing. After global routing setup met by 265 ps and
+  hold by 0.4 ps, with 53,607 hold buffers, because its clock tree reaches the registers
+  199 to 515 ps late. Its routed netlist is proved equal to the RTL. The buffer manager's
+  egress block (two attempts on the release-2 RTL) leaves 2,977 router DRC violations with
+  518 shorts in front of its macro pins, and misses hold by 55 ps after global routing,
+  for the same long clock tree (221 to 530 ps). Its equivalence check was not decided. The
+  cell RAM's global routing does not finish (6,330 nets across 5,188 tracks in a bank's
+  channel). The meta RAM leaves 2,484 router DRC violations. The allocator meets both
+  corners, but its equivalence check stopped undecided after 3,365 s. The whole switch and
+  the buffer manager at 16,384 cells have no layout, and the time mark's bound is checked
+  inside each MAC Merge layout only, not on the wire from the time unit. The transmit MAC
+  Merge meets with 65 ps of setup slack.
 - Timing at 360 MHz, slow corner, before layout (`make synth`, `doc/synthesis.rst`): every
   unit meets, but the host (59 ps), the time unit (75 ps), the egress scheduler (97 ps,
   the fit checks' differences from the schedule time) and the receive MAC Merge (136 ps)
@@ -234,10 +242,6 @@ found by a test, a proof or a reading of the design.
 - CI aims at half an hour and takes about 45 minutes on 8 cores. It is bound by processor
   time (about 320 CPU-minutes, most of it the top-level and coverage simulations and
   three proofs), and no check was dropped to shorten it.
-- The release-2 RTL has no layout and no gate-level run. The scheduler's layout in
-  `doc/layout.rst` is that of release 1 (5,758 cells), and the buffer manager's egress
-  block, the transmit MAC Merge and the host changed for commit at start and the timed
-  apply since their layouts.
 - The local time's error has the least margin where the marks' catch phase repeats every
   18 to 20 marks (XGMII offsets of -116, -18.3 and +69.6 ppm against a 360 MHz core
   clock). In `make test-time_local-wide` (outside CI, clocks up to 200 ppm apart) one run
