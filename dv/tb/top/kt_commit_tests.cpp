@@ -9,6 +9,7 @@
 #include "kt_gcl_model.h"
 #include "kt_regs.h"
 #include "kt_switch_regs.h"
+#include "kt_sched_access.h"
 #include "kt_tests.h"
 
 namespace kt {
@@ -23,14 +24,7 @@ constexpr unsigned DROP_DRAIN = KT_BM_DROP_DRAIN;
 constexpr unsigned TX_ABORTS = 14;  // port counter index
 constexpr unsigned MESSAGE_LIMIT = 12;
 
-uint32_t sched(uint32_t offset) { return KT_WINDOW_SCHED + offset; }
 uint32_t bm(uint32_t offset) { return KT_WINDOW_BM + offset; }
-
-std::string hex(uint64_t value) {
-  char text[24];
-  std::snprintf(text, sizeof text, "%llx", static_cast<unsigned long long>(value));
-  return text;
-}
 
 std::string num(uint64_t value) { return std::to_string(value); }
 
@@ -89,15 +83,6 @@ void set_hold(Harness& h, unsigned port, bool on) {
 
 void set_gates(Harness& h, unsigned port, uint8_t gates) {
   h.write(sched(KT_SCHED_GATE_DEFAULT(port)), gates);
-}
-
-uint64_t ptp_ns(Harness& h) {
-  return static_cast<uint64_t>(h.time_model().clock().now() >> PTP_FRACTION_BITS);
-}
-
-void run_to(Harness& h, uint64_t schedule_ns) {
-  while (!h.stopped() && ptp_ns(h) < schedule_ns)
-    h.run_ns(std::max<uint64_t>(3, schedule_ns - ptp_ns(h)));
 }
 
 uint64_t round_up(uint64_t value, uint64_t step) { return (value + step - 1) / step * step; }
@@ -218,14 +203,6 @@ void write_list(Harness& h, unsigned port, const GateList& list) {
   uint32_t status = h.read(sched(KT_SCHED_GATE_STATUS(port)));
   if (!(status & KT_SCHED_GATE_STATUS_ARMED))
     h.error("port " + num(port) + ": list not armed, GATE_STATUS 0x" + hex(status));
-}
-
-GateEntry entry(uint8_t gates, GateOp op, uint32_t interval) {
-  GateEntry item;
-  item.gates = gates;
-  item.op = op;
-  item.interval = interval;
-  return item;
 }
 
 // First mPacket's /S/ of every frame logged at the pins, by frame number

@@ -8,6 +8,7 @@
 #include "kt_gcl_model.h"
 #include "kt_regs.h"
 #include "kt_switch_regs.h"
+#include "kt_sched_access.h"
 #include "kt_tests.h"
 
 namespace kt {
@@ -23,14 +24,6 @@ constexpr unsigned GCL_DEPTH = 256;  // default build
 constexpr uint32_t IRQ_GATE_ERROR = KT_SCHED_EVENT_GATE_ERROR << KT_HOST_IRQ_SCHED_SHIFT;
 constexpr uint32_t IRQ_SWITCHOVER = KT_SCHED_EVENT_SWITCHOVER << KT_HOST_IRQ_SCHED_SHIFT;
 constexpr unsigned MESSAGE_LIMIT = 12;  // failures printed per check
-
-uint32_t sched(uint32_t offset) { return KT_WINDOW_SCHED + offset; }
-
-std::string hex(uint64_t value) {
-  char text[24];
-  std::snprintf(text, sizeof text, "%llx", static_cast<unsigned long long>(value));
-  return text;
-}
 
 // PCP that the default map turns into the class
 unsigned pcp_of(unsigned tclass) { return tclass == 0 ? 1 : tclass == 1 ? 0 : tclass; }
@@ -48,25 +41,6 @@ std::vector<uint8_t> tagged(Mac da, Mac sa, size_t stored, unsigned tclass) {
   for (size_t index = 18; index < stored; ++index)
     octets[index] = static_cast<uint8_t>(index * 7 + tclass);
   return octets;
-}
-
-GateEntry entry(uint8_t gates, GateOp op, uint32_t interval) {
-  GateEntry item;
-  item.gates = gates;
-  item.op = op;
-  item.interval = interval;
-  return item;
-}
-
-// PTP time of the last core edge in schedule nanoseconds
-uint64_t ptp_ns(Harness& h) {
-  return static_cast<uint64_t>(h.time_model().clock().now() >> PTP_FRACTION_BITS);
-}
-
-void run_to(Harness& h, uint64_t schedule_ns) {
-  while (!h.stopped() && ptp_ns(h) < schedule_ns) {
-    h.run_ns(std::max<uint64_t>(3, schedule_ns - ptp_ns(h)));
-  }
 }
 
 uint64_t round_up(uint64_t value, uint64_t step) { return (value + step - 1) / step * step; }
@@ -106,31 +80,7 @@ void prime(Harness& h) {
   h.run_ns(2000);
 }
 
-bool trace_present(Harness& h) {
-  if (h.sched_trace_present()) return true;
-  h.error("the design has no sched_gates and sched_hold outputs, so no gate can be checked");
-  return false;
-}
-
 // REGISTERS
-
-void write_list(Harness& h, unsigned port, const std::vector<GateEntry>& entries) {
-  h.write(sched(KT_SCHED_ENTRY_INDEX(port)), 0);
-  for (const GateEntry& item : entries) {
-    h.write(sched(KT_SCHED_ENTRY_INTERVAL(port)), item.interval);
-    h.write(sched(KT_SCHED_ENTRY_CTL(port)),
-            item.gates | (static_cast<uint32_t>(item.op) << KT_SCHED_ENTRY_CTL_OP_SHIFT));
-  }
-}
-
-void set_base(Harness& h, unsigned port, uint64_t base, uint64_t cycle, uint32_t length) {
-  uint64_t seconds = base / NS_PER_SECOND;
-  h.write(sched(KT_SCHED_ADMIN_BASE_NS(port)), static_cast<uint32_t>(base % NS_PER_SECOND));
-  h.write(sched(KT_SCHED_ADMIN_BASE_SEC_LO(port)), static_cast<uint32_t>(seconds));
-  h.write(sched(KT_SCHED_ADMIN_BASE_SEC_HI(port)), static_cast<uint32_t>(seconds >> 32));
-  h.write(sched(KT_SCHED_ADMIN_CYCLE_TIME(port)), static_cast<uint32_t>(cycle));
-  h.write(sched(KT_SCHED_ADMIN_LENGTH(port)), length);
-}
 
 uint32_t gate_status(Harness& h, unsigned port) {
   return h.read(sched(KT_SCHED_GATE_STATUS(port)));
@@ -852,16 +802,6 @@ void expect_refused(Harness& h, unsigned port, uint32_t flag, const std::string&
 }
 
 // Gates of the trace of one port after the last core edge
-uint8_t traced_gates(Harness& h, unsigned port) {
-  const std::vector<SchedSample>& samples = h.sched_samples(port);
-  return samples.empty() ? 0 : samples.back().gates;
-}
-
-bool traced_hold(Harness& h, unsigned port) {
-  const std::vector<SchedSample>& samples = h.sched_samples(port);
-  return !samples.empty() && samples.back().hold;
-}
-
 // Edges from a write's handshake until the trace of the port shows the gates
 int edges_until(Harness& h, unsigned port, uint64_t handshake, uint8_t gates, unsigned limit) {
   h.run_until([&] { return h.core_cycles() > handshake + limit || traced_gates(h, port) == gates; },

@@ -9,6 +9,7 @@
 #include "kt_gcl_model.h"
 #include "kt_regs.h"
 #include "kt_switch_regs.h"
+#include "kt_sched_access.h"
 #include "kt_tests.h"
 
 namespace kt {
@@ -30,15 +31,6 @@ constexpr uint32_t GATE_STATUS_RESET = 0xFFu << KT_SCHED_GATE_STATUS_GATES_SHIFT
 // Credit of the wire overhead of one mPacket: preamble and SMD (or SMD-C and fragment
 // count) 8, FCS or MCRC 4, IPG 12
 constexpr unsigned MPACKET_OVERHEAD = 24;
-
-uint32_t sched(uint32_t offset) { return KT_WINDOW_SCHED + offset; }
-uint32_t host(uint32_t offset) { return KT_WINDOW_HOST + offset; }
-
-std::string hex(uint64_t value) {
-  char text[24];
-  std::snprintf(text, sizeof text, "%llx", static_cast<unsigned long long>(value));
-  return text;
-}
 
 std::string bits(int64_t credit) {
   char text[32];
@@ -73,13 +65,6 @@ std::vector<uint8_t> tagged(unsigned dest, unsigned src, unsigned tclass, size_t
   return octets;
 }
 
-void stations(Harness& h) {
-  for (unsigned port = 0; port < h.ports(); ++port) {
-    regs::fdb_static(h, Harness::station(port), 1, static_cast<PortMask>(1u << port));
-    h.model().fdb().add_static(Harness::station(port), 1, static_cast<PortMask>(1u << port));
-  }
-}
-
 struct Sent {
   std::map<uint64_t, unsigned> classes;  // frame number -> class
 };
@@ -91,15 +76,7 @@ uint64_t send_class(Harness& h, Sent& sent, unsigned src, unsigned dest, unsigne
   return id;
 }
 
-uint64_t octet_after(Harness& h, unsigned port, uint64_t ns) {
-  return h.side(port).partner.tx.octet_time() + ns * 1000 / OCTET_PS;
-}
-
 // PTP TIME
-
-uint64_t ptp_ns(Harness& h) {
-  return static_cast<uint64_t>(h.time_model().clock().now() >> PTP_FRACTION_BITS);
-}
 
 uint64_t edge_ns(Harness& h, uint64_t edge) {
   return static_cast<uint64_t>(h.time_model().clock().value(edge) >> PTP_FRACTION_BITS);
@@ -107,12 +84,6 @@ uint64_t edge_ns(Harness& h, uint64_t edge) {
 
 uint64_t fs_ns(Harness& h, uint64_t fs) {
   return static_cast<uint64_t>(h.time_model().clock().at(fs) >> PTP_FRACTION_BITS);
-}
-
-void run_to(Harness& h, uint64_t schedule_ns) {
-  while (!h.stopped() && ptp_ns(h) < schedule_ns) {
-    h.run_ns(std::max<uint64_t>(3, schedule_ns - ptp_ns(h)));
-  }
 }
 
 uint64_t round_up(uint64_t value, uint64_t step) { return (value + step - 1) / step * step; }
@@ -134,32 +105,6 @@ AxilMaster::Access access(Harness& h, bool write, uint32_t address, uint32_t dat
 
 // GATE LISTS
 
-GateEntry entry(uint8_t gates, GateOp op, uint32_t interval) {
-  GateEntry item;
-  item.gates = gates;
-  item.op = op;
-  item.interval = interval;
-  return item;
-}
-
-void write_list(Harness& h, unsigned port, const std::vector<GateEntry>& entries) {
-  h.write(sched(KT_SCHED_ENTRY_INDEX(port)), 0);
-  for (const GateEntry& item : entries) {
-    h.write(sched(KT_SCHED_ENTRY_INTERVAL(port)), item.interval);
-    h.write(sched(KT_SCHED_ENTRY_CTL(port)),
-            item.gates | (static_cast<uint32_t>(item.op) << KT_SCHED_ENTRY_CTL_OP_SHIFT));
-  }
-}
-
-void set_base(Harness& h, unsigned port, uint64_t base, uint64_t cycle, uint32_t length) {
-  uint64_t seconds = base / NS_PER_SECOND;
-  h.write(sched(KT_SCHED_ADMIN_BASE_NS(port)), static_cast<uint32_t>(base % NS_PER_SECOND));
-  h.write(sched(KT_SCHED_ADMIN_BASE_SEC_LO(port)), static_cast<uint32_t>(seconds));
-  h.write(sched(KT_SCHED_ADMIN_BASE_SEC_HI(port)), static_cast<uint32_t>(seconds >> 32));
-  h.write(sched(KT_SCHED_ADMIN_CYCLE_TIME(port)), static_cast<uint32_t>(cycle));
-  h.write(sched(KT_SCHED_ADMIN_LENGTH(port)), length);
-}
-
 uint32_t gate_status(Harness& h, unsigned port) { return h.read(sched(KT_SCHED_GATE_STATUS(port))); }
 
 void arm_list(Harness& h, GclModel& model, unsigned port, const GateList& list) {
@@ -172,22 +117,6 @@ void arm_list(Harness& h, GclModel& model, unsigned port, const GateList& list) 
             " ns not armed, GATE_STATUS 0x" + hex(status));
   }
   model.switchover(list);
-}
-
-uint8_t traced_gates(Harness& h, unsigned port) {
-  const std::vector<SchedSample>& samples = h.sched_samples(port);
-  return samples.empty() ? 0 : samples.back().gates;
-}
-
-bool traced_hold(Harness& h, unsigned port) {
-  const std::vector<SchedSample>& samples = h.sched_samples(port);
-  return !samples.empty() && samples.back().hold;
-}
-
-bool trace_present(Harness& h) {
-  if (h.sched_trace_present()) return true;
-  h.error("the design has no sched_gates and sched_hold outputs, so no gate can be checked");
-  return false;
 }
 
 // LANDING
@@ -304,27 +233,6 @@ unsigned check_pins(Harness& h, const Sent& sent, const std::vector<const GclMod
 
 // SHAPERS
 
-void write_shaper(Harness& h, unsigned port, unsigned index, const CbsSettings& settings) {
-  h.write(sched(KT_SCHED_IDLE_SLOPE(port, index)), settings.idle_slope);
-  h.write(sched(KT_SCHED_SEND_SLOPE(port, index)), settings.send_slope);
-  h.write(sched(KT_SCHED_HI_CREDIT(port, index)), static_cast<uint32_t>(settings.hi_credit));
-  h.write(sched(KT_SCHED_LO_CREDIT(port, index)), static_cast<uint32_t>(settings.lo_credit));
-  h.write(sched(KT_SCHED_CBS_CTL(port, index)),
-          ((settings.tclass << KT_SCHED_CBS_CTL_CLASS_SHIFT) & KT_SCHED_CBS_CTL_CLASS_MASK) |
-              (settings.enable ? KT_SCHED_CBS_CTL_ENABLE : 0u));
-}
-
-CbsSettings rate_settings(unsigned tclass, double rate_bps, double hi_bits, double lo_bits) {
-  CbsSettings settings;
-  settings.enable = true;
-  settings.tclass = tclass;
-  settings.idle_slope = cbs_idle_slope(rate_bps, CORE_PERIOD_NS);
-  settings.send_slope = cbs_send_slope(CBS_PORT_RATE_BPS, OCTET_NS);
-  settings.hi_credit = cbs_bits(hi_bits);
-  settings.lo_credit = cbs_bits(lo_bits);
-  return settings;
-}
-
 int32_t read_credit(Harness& h, unsigned port, unsigned index, uint64_t* edge = nullptr) {
   AxilMaster::Access done = access(h, false, sched(KT_SCHED_CREDIT(port, index)));
   if (edge) *edge = done.handshake_cycle;
@@ -383,13 +291,6 @@ double check_rate(Harness& h, const std::string& what, const CbsSettings& settin
   if (std::fabs(static_cast<double>(octets) - expected) > bound)
     h.error(what + ": class " + std::to_string(settings.tclass) + " rate is off its idle slope");
   return rate;
-}
-
-bool setup(Harness& h, bool preempt) {
-  h.record_egress(true);
-  if (!bring_up(h, preempt)) return false;
-  stations(h);
-  return h.errors() == 0;
 }
 
 }  // namespace
@@ -611,7 +512,7 @@ bool test_r2_sched_registers(Harness& h) {
 
 bool test_r2_gate_shapes(Harness& h) {
   const std::string test = "r2 gate shapes";
-  if (!setup(h, true)) return false;
+  if (!bring_up_stations(h, true)) return false;
   if (!trace_present(h)) return false;
   unsigned ports = h.ports();
   if (ports < 6) {
@@ -788,7 +689,7 @@ bool test_r2_gate_shapes(Harness& h) {
 
 bool test_r2_shaper_limits(Harness& h) {
   const std::string test = "r2 shaper limits";
-  if (!setup(h, false)) return false;
+  if (!bring_up_stations(h, false)) return false;
   if (!trace_present(h)) return false;
   const unsigned shaped = 2;
   const unsigned high = 5;
@@ -963,7 +864,7 @@ bool test_r2_shaper_limits(Harness& h) {
 
 bool test_r2_shaper_move(Harness& h) {
   const std::string test = "r2 shaper move";
-  if (!setup(h, true)) return false;
+  if (!bring_up_stations(h, true)) return false;
   const uint8_t express = 0xC0;  // classes 6 and 7
   regs::express_queues(h, EGRESS, express);
   h.model().port(EGRESS).express_classes = express;
@@ -1061,7 +962,7 @@ std::vector<GateEntry> mid_list(unsigned port) {
 
 bool test_r2_core_reset(Harness& h) {
   const std::string test = "r2 core reset";
-  if (!setup(h, false)) return false;
+  if (!bring_up_stations(h, false)) return false;
   if (!trace_present(h)) return false;
   unsigned ports = h.ports();
   const unsigned listed = 3;
@@ -1267,7 +1168,7 @@ bool test_r2_core_reset(Harness& h) {
 
 bool test_r2_gate_wrap(Harness& h) {
   const std::string test = "r2 gate wrap";
-  if (!setup(h, true)) return false;
+  if (!bring_up_stations(h, true)) return false;
   if (!trace_present(h)) return false;
   unsigned ports = h.ports();
   const unsigned listed = 3;
@@ -1365,7 +1266,7 @@ bool test_r2_gate_wrap(Harness& h) {
 
 bool test_r2_marking_waiting(Harness& h) {
   const std::string test = "r2 marking waiting";
-  if (!setup(h, true)) return false;
+  if (!bring_up_stations(h, true)) return false;
   const unsigned tclass = 3;
   const unsigned queue = 8 * EGRESS + tclass;
   const uint8_t new_express = static_cast<uint8_t>(0x80 | (1u << tclass));
@@ -1539,7 +1440,7 @@ std::vector<int64_t> credit_trace(Harness& h, const ClassLog& log, const CbsSett
 
 bool test_r2_priority(Harness& h) {
   const std::string test = "r2 priority";
-  if (!setup(h, false)) return false;
+  if (!bring_up_stations(h, false)) return false;
   if (!trace_present(h)) return false;
   const unsigned gated = 5;
   const unsigned shaped = 4;

@@ -8,6 +8,7 @@
 #include "kt_cbs_model.h"
 #include "kt_regs.h"
 #include "kt_switch_regs.h"
+#include "kt_sched_access.h"
 #include "kt_tests.h"
 
 #ifndef KT_GCL_DEPTH
@@ -35,17 +36,9 @@ constexpr unsigned PICK_AHEAD_OCTETS = (2 + 4) * 64 + CBS_WIRE_OVERHEAD;
 // TX_LEAD_NS (112 ns) before the pins, then adds its three update stages and the read.
 constexpr uint64_t CREDIT_LEAD_CYCLES = 112 * 1000 / CORE_PERIOD_PS + 1 + 6;
 
-uint32_t sched(uint32_t offset) { return KT_WINDOW_SCHED + offset; }
-uint32_t host(uint32_t offset) { return KT_WINDOW_HOST + offset; }
 constexpr uint32_t GATE_ERRORS = KT_SCHED_GATE_STATUS_ERR_PAST | KT_SCHED_GATE_STATUS_ERR_CONFIG |
                                  KT_SCHED_GATE_STATUS_ERR_BUSY | KT_SCHED_GATE_STATUS_STEP_STOP;
 constexpr uint32_t IRQ_SWITCHOVER = KT_SCHED_EVENT_SWITCHOVER << KT_HOST_IRQ_SCHED_SHIFT;
-
-std::string hex(uint64_t value) {
-  char text[24];
-  std::snprintf(text, sizeof text, "%llx", static_cast<unsigned long long>(value));
-  return text;
-}
 
 // FRAMES
 
@@ -69,18 +62,6 @@ std::vector<uint8_t> tagged(unsigned dest, unsigned src, uint8_t pcp, size_t sto
 uint8_t pcp_of(unsigned tclass) {
   static const uint8_t pcp[8] = {1, 0, 2, 3, 4, 5, 6, 7};
   return pcp[tclass];
-}
-
-void stations(Harness& h) {
-  for (unsigned port = 0; port < h.ports(); ++port) {
-    regs::fdb_static(h, Harness::station(port), 1, static_cast<PortMask>(1u << port));
-    h.model().fdb().add_static(Harness::station(port), 1, static_cast<PortMask>(1u << port));
-  }
-}
-
-// Partner octet time that is the given time from now
-uint64_t octet_after(Harness& h, unsigned port, uint64_t ns) {
-  return h.side(port).partner.tx.octet_time() + ns * 1000 / OCTET_PS;
 }
 
 // Instant at which the last octet of each frame a partner sent reached the receive pins
@@ -134,16 +115,6 @@ void write_time(Harness& h, uint32_t ns_address, uint64_t time) {
 
 // SHAPER SETTINGS
 
-void write_shaper(Harness& h, unsigned port, unsigned index, const CbsSettings& settings) {
-  h.write(sched(KT_SCHED_IDLE_SLOPE(port, index)), settings.idle_slope);
-  h.write(sched(KT_SCHED_SEND_SLOPE(port, index)), settings.send_slope);
-  h.write(sched(KT_SCHED_HI_CREDIT(port, index)), static_cast<uint32_t>(settings.hi_credit));
-  h.write(sched(KT_SCHED_LO_CREDIT(port, index)), static_cast<uint32_t>(settings.lo_credit));
-  h.write(sched(KT_SCHED_CBS_CTL(port, index)),
-          ((settings.tclass << KT_SCHED_CBS_CTL_CLASS_SHIFT) & KT_SCHED_CBS_CTL_CLASS_MASK) |
-              (settings.enable ? KT_SCHED_CBS_CTL_ENABLE : 0u));
-}
-
 int32_t read_credit(Harness& h, unsigned port, unsigned index, uint64_t* edge) {
   h.axil().post(false, sched(KT_SCHED_CREDIT(port, index)));
   if (!h.run_until([&] { return h.axil().front_done(); }, 50000)) {
@@ -155,17 +126,6 @@ int32_t read_credit(Harness& h, unsigned port, unsigned index, uint64_t* edge) {
   if (access.response != 0) h.error("CREDIT read answered " + std::to_string(access.response));
   *edge = access.handshake_cycle;
   return static_cast<int32_t>(access.read_data);
-}
-
-CbsSettings rate_settings(unsigned tclass, double rate_bps, double hi_bits, double lo_bits) {
-  CbsSettings settings;
-  settings.enable = true;
-  settings.tclass = tclass;
-  settings.idle_slope = cbs_idle_slope(rate_bps, CORE_PERIOD_NS);
-  settings.send_slope = cbs_send_slope(CBS_PORT_RATE_BPS, OCTET_NS);
-  settings.hi_credit = cbs_bits(hi_bits);
-  settings.lo_credit = cbs_bits(lo_bits);
-  return settings;
 }
 
 // CREDIT FROM THE PINS
@@ -299,13 +259,6 @@ uint64_t wire_octets(Harness& h, unsigned port, int tclass, uint64_t from_fs, ui
   return sum;
 }
 
-bool setup(Harness& h, bool preempt) {
-  h.record_egress(true);
-  if (!bring_up(h, preempt)) return false;
-  stations(h);
-  return h.errors() == 0;
-}
-
 }  // namespace
 
 // SHAPER RATES
@@ -314,7 +267,7 @@ bool setup(Harness& h, bool preempt) {
 // credit limits allow, best effort the rest, and every credit read stays in its limits.
 
 bool test_shaper_rates(Harness& h) {
-  if (!setup(h, false)) return false;
+  if (!bring_up_stations(h, false)) return false;
   const unsigned high_class = 3;
   const unsigned middle_class = 2;
   const unsigned low_class = 0;
@@ -454,7 +407,7 @@ bool test_shaper_rates(Harness& h) {
 // back to zero in 7.3 us while the queue is empty, so every frame leaves at once.
 
 bool test_shaper_rv2_5(Harness& h) {
-  if (!setup(h, false)) return false;
+  if (!bring_up_stations(h, false)) return false;
   const unsigned tclass = 4;
   const unsigned source = 1;
   const size_t stored = 996;
@@ -585,7 +538,7 @@ bool test_shaper_rv2_5(Harness& h) {
 // class 3 surely holds frames until its last frame starts, no class-1 frame may start.
 
 bool test_strict_two_classes(Harness& h) {
-  if (!setup(h, false)) return false;
+  if (!bring_up_stations(h, false)) return false;
   const unsigned high_class = 3;
   const unsigned low_class = 1;
   const char* streams[2] = {"eMAC", "pMAC"};
@@ -671,7 +624,7 @@ bool test_strict_two_classes(Harness& h) {
 // closes the gate of class 2 until it is stopped.
 
 bool test_timed_apply(Harness& h) {
-  if (!setup(h, true)) return false;
+  if (!bring_up_stations(h, true)) return false;
   const unsigned marked_class = 5;
   const unsigned shaped_class = 4;
   const unsigned gated_class = 2;
@@ -892,7 +845,7 @@ bool test_timed_apply(Harness& h) {
 // time the list gives it, and class-0 frames start and end inside open entries.
 
 bool test_gcl_depth(Harness& h) {
-  if (!setup(h, false)) return false;
+  if (!bring_up_stations(h, false)) return false;
   const unsigned depth = KT_GCL_DEPTH;
   const uint32_t interval = 600;
 

@@ -5,7 +5,7 @@ TOP_MODEL_SOURCES := dv/model/switch/kt_switch_model.cpp \
 TOP_TB_SOURCES := $(TOP_DIR)/kt_tb_main.cpp $(TOP_DIR)/kt_harness.cpp $(TOP_DIR)/kt_tests.cpp \
 	$(TOP_DIR)/kt_time_tests.cpp $(TOP_DIR)/kt_gate_tests.cpp $(TOP_DIR)/kt_shaper_tests.cpp \
 	$(TOP_DIR)/kt_regs.cpp $(TOP_DIR)/kt_r2_tests.cpp
-TOP_TB_SOURCES += $(TOP_DIR)/kt_commit_tests.cpp
+TOP_TB_SOURCES += $(TOP_DIR)/kt_commit_tests.cpp $(TOP_DIR)/kt_sched_access.cpp
 TOP_HEADERS := $(wildcard $(TOP_DIR)/*.h dv/model/*/*.h include/*.h)
 TOP_RTL := $(shell cat rtl/kt_switch.f rtl/kt_switch_chk.f 2> /dev/null)
 TOP_INCLUDES := -I$(CURDIR)/$(TOP_DIR) -I$(CURDIR)/dv/model/switch -I$(CURDIR)/dv/model/mm \

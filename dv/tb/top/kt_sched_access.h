@@ -1,0 +1,39 @@
+// Register access and trace helpers shared by the gate list and shaper tests.
+#pragma once
+
+#include <cstdint>
+#include <string>
+#include <vector>
+
+#include "kt_cbs_model.h"
+#include "kt_gcl_model.h"
+#include "kt_harness.h"
+
+namespace kt {
+
+uint32_t sched(uint32_t offset);
+uint32_t host(uint32_t offset);
+std::string hex(uint64_t value);
+
+// GATE LISTS
+GateEntry entry(uint8_t gates, GateOp op, uint32_t interval);
+void write_list(Harness& h, unsigned port, const std::vector<GateEntry>& entries);
+void set_base(Harness& h, unsigned port, uint64_t base, uint64_t cycle, uint32_t length);
+
+// PTP TIME
+uint64_t ptp_ns(Harness& h);  // PTP time of the last core edge in schedule nanoseconds
+void run_to(Harness& h, uint64_t schedule_ns);
+
+// GATE AND HOLD TRACE
+uint8_t traced_gates(Harness& h, unsigned port);
+bool traced_hold(Harness& h, unsigned port);
+bool trace_present(Harness& h);
+
+// SHAPERS AND TRAFFIC
+void write_shaper(Harness& h, unsigned port, unsigned index, const CbsSettings& settings);
+CbsSettings rate_settings(unsigned tclass, double rate_bps, double hi_bits, double lo_bits);
+void stations(Harness& h);
+uint64_t octet_after(Harness& h, unsigned port, uint64_t ns);  // partner octet time
+bool bring_up_stations(Harness& h, bool preempt);
+
+}  // namespace kt
