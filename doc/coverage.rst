@@ -244,69 +244,45 @@ oversize frame. The receive errors are the frame end statuses FCS, assembly, cod
 oversize and abort, and the SMD error event. The drop reasons of ``kt_bm`` are receive
 error, reserve, pending queue full, truncation, admission, decision and drain.
 
-In the final run 68 of the 71 points were hit, each corner case at the top level but one:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Point
-     - State
-     - Signal watched
-   * - ``verify_idle_to_init``
-     - never hit
-     - ``kt_port_ctl_verify.state_q`` leaving ``VERIFY_IDLE`` for ``VERIFY_INIT``. The
-       machine spends one core cycle in that state, so the port must be disabled, lose its
-       link or see a configuration change in exactly that cycle.
-   * - ``verify_send_to_init``
-     - never hit (hit once in the run before)
-     - ``kt_port_ctl_verify.state_q`` leaving ``VERIFY_SEND`` for ``VERIFY_INIT``, again a
-       single cycle
-   * - ``tx_hold_in_final_fragment``
-     - 37 hits in the transmit testbench, none at the top level
-     - ``kt_tx_mm_ctl.hold_q`` asserted while a continuation (``JOB_RESUME``) is in
-       ``ST_DATA``, and that continuation then ends with its FCS. ``preempt_edges``
-       toggles HOLD on port 1 but no rise landed inside a final fragment.
-
 The report marks a corner case that only a unit testbench hit as ``NOT AT TOP`` and fails
-on it like on a point at zero. Every other point, with its count and the benches that hit
-it, is listed in ``build/cov/report.rst``.
+on it like on a point at zero. Every point, with its count and the benches that hit it, is
+listed in ``build/cov/report.rst``.
 
 Results
 -------
 
-The table below is the one of the last ``make coverage``. It was run after the timed run
-above, once a new top-level test (``rx_clock_core_reset``) had been added, so it rebuilt
-the top-level harness, ran all 30 top-level runs and the three C++ unit suites again, and
-kept the classifier and buffer manager counts of the timed run, whose sources had not
-changed. Its figures equal those of the timed run. All 177 runs passed and none was set
-aside. Every unit and the whole design meet the target of
-90 % of lines and of branches. The target still fails on the three cover points above.
+The last ``make coverage`` was run by ``.ci/run`` in a clean clone of the release-2 tree.
+All 257 runs passed and none was set aside, 27 points were excluded, and all 71 cover
+points were hit, each corner case at the top level. Every unit and the whole design meet
+the target of 90 % of lines and of branches.
 
 ::
 
-  ===============  =========  ======  =========  ========  ===========  ==============
+  ===============  =========  ======  =========  ========  ===========  =================================
   Unit             Lines      Line %  Branches   Branch %  Target 90 %  Benches
-  ===============  =========  ======  =========  ========  ===========  ==============
-  kt_rx_mm         551/553    99.6    242/243    99.6      PASS         rx_mm, top
-  kt_tx_mm         557/560    99.5    271/274    98.9      PASS         top, tx_mm
+  ===============  =========  ======  =========  ========  ===========  =================================
+  kt_rx_mm         627/629    99.7    293/294    99.7      PASS         rx_mm, top
+  kt_tx_mm         690/691    99.9    342/345    99.1      PASS         top, tx_mm
   kt_port_ctl      273/275    99.3    145/148    98.0      PASS         top
   kt_classifier    463/471    98.3    251/254    98.8      PASS         classifier, top
-  kt_fdb           622/624    99.7    290/291    99.7      PASS         classifier, fdb, top
-  kt_bm            996/1013   98.3    529/544    97.2      PASS         bm, top
-  kt_egress_sched  142/142    100.0   78/78      100.0     PASS         bm, top
-  kt_host          435/456    95.4    226/248    91.1      PASS         top
+  kt_fdb           713/715    99.7    345/351    98.3      PASS         classifier, fdb, top
+  kt_bm            1160/1177  98.6    627/641    97.8      PASS         bm, top
+  kt_egress_sched  1182/1192  99.2    418/436    95.9      PASS         bm, sched, sched_gcl, top
+  kt_host          529/547    96.7    273/292    93.5      PASS         top
+  kt_time          425/433    98.2    216/216    100.0     PASS         rx_mm, time, time_local, top, tx_mm
   kt_switch        no points          no points            n/a          top
-  common           121/121    100.0   74/74      100.0     PASS         every bench
-  ===============  =========  ======  =========  ========  ===========  ==============
-  design           4160/4215  98.7    2106/2154  97.8      PASS         every bench
-  ===============  =========  ======  =========  ========  ===========  ==============
+  common           82/82      100.0   41/41      100.0     PASS         every bench
+  ===============  =========  ======  =========  ========  ===========  =================================
+  design           6144/6212  98.9    2951/3018  97.8      PASS         every bench
+  ===============  =========  ======  =========  ========  ===========  =================================
 
 The host is the unit closest to the target and is reached by the top-level harness only.
-Its missed points are in the CPU stream input (``kt_host_cpu_in.sv``: the ``tkeep``
-patterns of a last beat, a bad ``tkeep`` and the discard state), the null beat that
-closes an aborted frame at the CPU output (``kt_host_cpu_out.sv``), the carry into the
-high word of a counter, a unit answer after the time-out (``kt_host_regs.sv``) and
-``bready`` or ``rready`` held low while a response waits (``kt_host_axil.sv``).
+In the release-1 run its missed points were in the CPU stream input
+(``kt_host_cpu_in.sv``: the ``tkeep`` patterns of a last beat, a bad ``tkeep`` and the
+discard state), the null beat that closes an aborted frame at the CPU output
+(``kt_host_cpu_out.sv``), the carry into the high word of a counter, a unit answer after
+the time-out (``kt_host_regs.sv``) and ``bready`` or ``rready`` held low while a response
+waits (``kt_host_axil.sv``). We did not list them again for this run.
 
 Exclusions
 ----------

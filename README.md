@@ -88,7 +88,7 @@ design review with its cases in `doc/design_review.rst`.
 | Timed apply against its PTP time | within one core cycle | every pulse at the edge at which the time is reached | `make test-host` |
 | pps against the model's second boundaries | within one core cycle | every edge in the first core cycle after the boundary | `make test-top` (time_pps) |
 | Local time of an XGMII domain, locked | within 0.4 ns, lock in 40 us | worst 0.332 ns, lock in 17.9 us, relock after a step with clocks 100 ppm off in at most 17.9 us | `make test-time_local`, `make test-top` (time_resets, time_rx_stamps) |
-| Line and branch coverage of the RTL | 90% per unit | 98.9% of lines and 98.0% of branches over the design, every unit at least 96.1% and 92.4% | `make coverage` |
+| Line and branch coverage of the RTL | 90% per unit | 98.9% of lines and 97.8% of branches over the design, every unit at least 96.7% and 93.5% | `make coverage` |
 | Cover points of the test plan | every point hit | 71 of 71 | `make coverage` |
 | Protocol models | no error | MAC Merge 76,263 and 62,399 states, FIFO reset handshake 418,947 states, no error | `make model` (outside CI) |
 | Core clock at the slow corner, full size, before layout | 2,778 ps, 150 ps kept for layout | met, worst 59 ps, no endpoint misses. The host (59 ps), the time unit (75 ps), the egress scheduler (97 ps) and the receive MAC Merge (136 ps) keep less than the 150 ps (known issue) | `make synth` (outside CI) |
@@ -239,9 +239,10 @@ found by a test, a proof or a reading of the design.
   the fit checks' differences from the schedule time) and the receive MAC Merge (136 ps)
   keep less than the 150 ps that we hold back for layout. A unit's worst slack moves by up
   to about 380 ps from run to run.
-- CI aims at half an hour and takes about 45 minutes on 8 cores. It is bound by processor
-  time (about 320 CPU-minutes, most of it the top-level and coverage simulations and
-  three proofs), and no check was dropped to shorten it.
+- CI aims at half an hour and takes about 50 minutes on 8 cores (49 minutes in a run of
+  `.ci/run` in a clean clone). It is bound by processor time (321 CPU-minutes, most of it
+  the top-level and coverage simulations and three proofs), and no check was dropped to
+  shorten it.
 - The local time's error has the least margin where the marks' catch phase repeats every
   18 to 20 marks (XGMII offsets of -116, -18.3 and +69.6 ppm against a 360 MHz core
   clock). In `make test-time_local-wide` (outside CI, clocks up to 200 ppm apart) one run
