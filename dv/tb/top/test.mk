@@ -116,11 +116,16 @@ TOP_SIZE_RUNS := $(TOP_BUILD)/p8_c4096/run/smoke.ok
 TOP_FULL_RUNS := $(TOP_BUILD)/p6_c16384/run/line_rate_full.ok \
 	$(TOP_BUILD)/p6_c16384/run/line_rate_preempt_full.ok
 
-# top_check(target, runs): every stamp must exist once all runs have ended
+# top_verdict(target, runs): every stamp must exist once all runs have ended
+define top_verdict
+missing=0; for stamp in $(2); do test -f $$stamp || missing=$$((missing + 1)); done; \
+test $$missing -eq 0 || { echo "$(1): $$missing tests failed"; exit 1; }
+endef
+
+# top_check(target, runs)
 define top_check
 $(1): $(2)
-	@missing=0; for stamp in $(2); do test -f $$$$stamp || missing=$$$$((missing + 1)); done; \
-	test $$$$missing -eq 0 || { echo "$(1): $$$$missing tests failed"; exit 1; }
+	@$$(call top_verdict,$(1),$(2))
 endef
 
 .PHONY: test-top test-top-sizes test-top-full
@@ -130,9 +135,8 @@ $(eval $(call top_check,test-top,$(TOP_CI_RUNS)))
 # them, because a second make gets only a share of the job slots and ran them two or three
 # at a time. The check and its messages are those of test-top.
 result-test-top: $(TOP_CI_RUNS)
-	@missing=0; for stamp in $^; do test -f $$stamp || missing=$$((missing + 1)); done; \
-	if [ $$missing -eq 0 ]; then echo "RESULT PASS test-top"; \
-	else echo "test-top: $$missing tests failed"; echo "RESULT FAIL test-top"; exit 1; fi
+	@( $(call top_verdict,test-top,$^) ) && echo "RESULT PASS test-top" || \
+		{ echo "RESULT FAIL test-top"; exit 1; }
 
 # Outside CI: the remaining corner of the size range, 8 ports with 4,096 cells
 $(eval $(call top_check,test-top-sizes,$(TOP_SIZE_RUNS)))
