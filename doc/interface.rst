@@ -29,6 +29,11 @@ Parameters
      - 256
      - 16 to 256
      - Entries in each of the two banks of a port's gate control list.
+   * - ``NUM_STREAMS``
+     - 1,024
+     - 64 to 1,024, a power of two
+     - Stream handles, entries of the stream table and configuration words
+       (``doc/streams.rst``).
 
 Ports
 -----
@@ -287,21 +292,20 @@ Requests that meet
 
 .. include:: regs/races.rst
 
-Release 3: streams (specified, not built)
------------------------------------------
+Release 3: streams
+------------------
 
-The stream path of release 3 is specified in ``doc/streams.rst`` and is not built yet.
-Nothing in this section exists in the current design, and the register header does not
-list it. No port of ``kt_switch`` changes. After a core reset ``STREAM_ID_EN`` is 0, so
-no frame is identified and the switch behaves as in release 2.
+The stream path of release 3 is specified in ``doc/streams.rst``. It adds no port to
+``kt_switch``. After a core reset ``STREAM_ID_EN`` is 0, so no frame is identified and
+the switch behaves as in release 2.
 
 .. list-table::
    :header-rows: 1
 
    * - Item
      - Release 3
-   * - Parameter ``NUM_STREAMS``
-     - 1,024, a power of two from 64 to 1,024
+   * - Parameter
+     - ``NUM_STREAMS``
    * - Classifier window
      - Stream block at 0x1000 to 0x10AC. ``DECISIONS_7`` (0x438) counts frames dropped at
        a closed stream gate (``RSN_DROP_GATE``). Events 0 to 3 are used.
