@@ -330,8 +330,8 @@ Window timing
 ~~~~~~~~~~~~~
 
 Most accesses are answered in the cycle after the request. A read of ``TIME_NOW_FRAC``
-waits until ``T(R+4)`` is in the output register and is answered four cycles after the
-request. The nanoseconds and seconds are latched at the same edge. A read of
+is answered five cycles after the request, in the cycle after the fraction of ``T(R+4)``
+is registered. The nanoseconds and seconds are latched at the same edge. A read of
 ``TWO_STEP_POP`` is answered two cycles after the request, when the entry has been read
 from the RAM. A pop of an empty FIFO latches a stamp of zero, so the stamp registers then
 read 0. The lock bits of ``TIME_STATUS`` are registered once, and ``LOCK_LOST`` pulses once
