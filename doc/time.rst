@@ -65,8 +65,8 @@ error is known, so the loop's average converges on the core time.
 
 A local domain is *locked* once its estimated error has stayed within the lock window for
 the number of marks that ``kt_time_local`` states. It loses lock on a reset of its own
-domain, and when a mark differs from its own time by more than the capture limit of
-8 ns (a step, or a core reset that restarted the clock). It then loads the mark's value
+domain, and when a mark differs from its own time by the capture limit of 8 ns or more
+(a step, or a core reset that restarted the clock). It then loads the mark's value
 and locks again. The lock state of every domain is seen in ``TIME_STATUS``.
 
 A domain learns the new time of a step only from the first mark that carries it, so its
@@ -86,9 +86,12 @@ The rule that verification checks is this. Let ``m`` be the first mark edge at o
 ``W+6``, the first mark that carries the step. A stamp of an XGMII edge after core edge
 ``W+4`` and before core edge ``m`` carries ``UNCERTAIN``. A stamp of an edge after
 ``W+1``, or before ``m`` plus 16 core cycles, can carry it too. Outside these windows the
-flag follows lock alone. A step of the capture limit or more unlocks the domain at that
-mark, so its stamps stay flagged until it locks again. A smaller step does not unlock it,
-and the loop follows it as a phase error.
+flag follows lock alone. A domain that the step unlocks at that mark keeps its stamps
+flagged until it locks again. Because one comparison is off by up to 3.2 ns and a locked
+domain by up to 0.4 ns more, a step of less than 4.4 ns (the capture limit less 3.6 ns)
+never unlocks a domain, and one of 11.6 ns or more always does. Between the two, the catch
+phase of that mark decides. A step that does not unlock a domain is followed by the loop
+as a phase error.
 
 .. list-table:: Local time targets
    :header-rows: 1

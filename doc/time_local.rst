@@ -260,8 +260,8 @@ Every test also checks the flag that each XGMII edge's stamp would carry, ``unce
 of that edge or ``stepping`` of the next one. It must be set for every edge between a
 step reaching the core time and the first mark that carries the step, and clear while
 locked more than 16 core cycles from every such window. The steps of ``step_flag`` stay
-below the capture limit, so the domain keeps its lock and only ``stepping`` flags them,
-over 1,272 edges. Its error is taken up to the first step only.
+below 4.4 ns (``doc/time.rst``), so the domain keeps its lock and only ``stepping`` flags
+them, over 1,272 edges. Its error is taken up to the first step only.
 
 Every test meets the targets of ``doc/time.rst`` (0.4 ns and 40 us). The stamps built on
 this time match the testbenches' own clock models to within 0.21 ns (``make test-rx_mm``,

@@ -767,7 +767,7 @@ mark edge ``m`` (the marks counted from the first edge after the core reset). A 
 ``W+4`` and before ``m`` must be flagged and must carry the time before the step, within
 0.8 ns. A stamp outside ``W+1`` to ``m+16`` must be clear, except after a step beyond the
 capture limit, where it may be flagged until the poll that reads every domain locked
-again. A step below the capture limit is never loaded into a domain's time, so the test
+again. A step below 4.4 ns is never loaded into a domain's time, so the test
 undoes each one with a second step after its mark and takes no frame in between.
 
 .. list-table::
