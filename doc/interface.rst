@@ -172,8 +172,9 @@ give each flop both values, and every other flop at X.
        link-down port. ``xgmii_txd`` carries idle during reset. The port's transmit local
        time loses lock, and a two-step stamp in flight is lost.
 
-A port that is link-down or disabled drops received frames, admits nothing to its queues
-and discards the frames already queued for it, each counted as a drop.
+A port that is link-down or disabled drops received frames and admits nothing to its
+queues. The frames queued for it are discarded while it stays down, each counted in
+``DROP`` reason 6, and those still queued when it is up again are sent.
 
 Port enable
 -----------
