@@ -181,7 +181,9 @@ Port enable
 
 A port is enabled by ``PORT_ENABLE`` in its ``PORT_CTRL`` once the buffer manager reports
 ``INIT_DONE``. When software clears the bit, the port parks. The receive side aborts a
-frame in progress, the transmit side ends the mPacket in progress and sends idle, the frames queued for the port are dropped, and verification
+frame in progress and counts it in ``RX_ABORTS``, or in ``MM_ASSEMBLY_ERRORS`` for a pMAC
+frame whose reassembly is open between two fragments. The transmit side ends the mPacket
+in progress and sends idle, the frames queued for the port are dropped, and verification
 returns to INIT_VERIFICATION with its attempt count cleared. The port's gate control list,
 shapers and HOLD keep running on the schedule, and its XGMII local times stay locked.
 

@@ -78,7 +78,7 @@ fault is sent, which the transmit side does between mPackets in place of idle.
 
 A port with ``PORT_ENABLE`` clear is parked. Its MAC Merge halves are disabled, the
 verification machine sits in INIT_VERIFICATION, its timer does not run, and its counters
-see no events.
+see no events once the frame in progress has been aborted.
 
 Clock gate
 ----------
