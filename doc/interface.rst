@@ -247,8 +247,11 @@ Register map
 
 The AXI4-Lite address selects a unit window with bits 19:16. Registers are 32 bits wide
 and word aligned. A read or write of an address that no register decodes, inside or outside
-a window, completes with SLVERR and has no effect. A write with some strobes low updates
-only the enabled octets of a read-write register.
+a window, completes with SLVERR and has no effect. A write with some strobes low writes
+only the enabled octets of any register, so a W1C bit or a command bit whose octet has its
+strobe low is not written. A command register of the forwarding database or the stream
+table takes such octets as zero, and ``ENTRY_CTL`` of a gate list is written whole by a
+write with any strobe set.
 
 .. list-table::
    :header-rows: 1
