@@ -65,7 +65,9 @@ Header capture
 --------------
 
 Each context counts its frame starts modulo 16 from zero after reset, and that count is
-the frame's sequence tag. The header is complete at octet 14 for an untagged frame, at
+the frame's sequence tag. A frame has a VLAN tag when the EtherType at octet 12 is 0x8100,
+the C-VLAN tag of IEEE Std 802.1Q. A frame with any other value there, 0x88A8 included,
+is untagged. The header is complete at octet 14 for an untagged frame, at
 octet 18 for a frame with a VLAN tag or an untagged frame with an R-TAG (EtherType 0xF1C1
 at octet 12), and at octet 22 for a tagged frame with an R-TAG at octet 16. A frame that
 ends earlier, whatever its status, gets the reason ``RSN_DROP_SHORT``.
