@@ -357,13 +357,26 @@ Throughput
 
 Lookups are served at one per cycle without stalls, and the engine gets only the cycles
 they leave free. An operation that writes an entry (a new station, a move, a removal)
-costs two free cycles, one to read and one to write. One that sets or clears age bits
-only, or changes nothing, costs one. At 6 ports of 64-octet frames at line rate, with a
-DA and an SA lookup per frame, lookups take 179 M of the 360 M cycles per second. The
-181 M free cycles learn about 90 M new stations per second, which is the frame rate
-itself. At 8 ports the free cycles fall to 122 M, enough for 61 M new stations or 122 M
-age-bit refreshes per second. Requests beyond that fill the learn queue and are dropped
-and counted, and repeated requests for one key also wait for each other.
+needs at least two free cycles, one to read and one to write. One that sets or clears age
+bits only, or changes nothing, needs one. The engine starts no operation while an entry
+write waits, and a free cycle in which the last waiting write is made goes unused, so
+writing operations take more than two free cycles each on average.
+
+At 6 ports of 64-octet frames at line rate, with a DA and an SA lookup per frame, lookups
+take 179 M of the 360 M cycles per second, and the 181 M free cycles leave just over two
+for each of the 89 M frames. When every frame brings a new station, about 92% of the
+stations are learned (82 M per second). The rest are dropped at the full learn queue,
+counted in ``LEARN_DROPS``, and learned from a later frame of the station. At 5 ports
+every new station is learned. At 8 ports the free cycles fall to 122 M, enough for 122 M
+age-bit refreshes per second, and about 46% of the new stations are learned (55 M of
+119 M per second). Repeated requests for one key also wait for each other.
+
+These rates were measured at the top level, with every port receiving 120 back-to-back
+64-octet frames, each from a new station and to a static entry. At 6 ports 665 to 667 of
+the 720 stations were learned over three seeds, and at 8 ports 441 and 442 of 960 over
+two. With 5 of the 6 ports sending, all 600 were learned. A second frame of every
+station, sent later one port at a time, was learned in every case. This run is not one of
+the test targets.
 
 Verification notes
 ------------------

@@ -429,8 +429,11 @@ found by a test, a proof or a reading of the design.
   `formal-classifier-bmc` stops at depth 24, shorter than the bound.
 - The register bus tag is one bit per window, so an answer that comes after two further
   time-outs on its window could still be taken (`doc/host.rst`).
-- Learning of new stations keeps up with 6 ports of 64-octet frames but not 8 (about
-  61 M learns/s against 119 M/s needed). Excess learn requests are dropped and counted.
+- Learning of new stations keeps up with 5 ports of 64-octet frames but not 6 or 8. When
+  every frame brings a new station, about 92% of the stations are learned at 6 ports and
+  46% at 8 (`doc/fdb.rst`, measured by a top-level run that is not a test target). The
+  rest are dropped, counted in `LEARN_DROPS` and learned from a later frame of the
+  station.
 - A multicast frame that cannot reserve descriptors for all its destinations loses every
   destination. Admission compares counts up to four cycles old, so a threshold can be
   passed by a few cells.
