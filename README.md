@@ -391,10 +391,10 @@ found by a test, a proof or a reading of the design.
   ahead of the step (`doc/time.rst`). That the count always arrives in time rests on the
   worst catch of its synchronizer, which simulation does not show, so the receive and
   transmit paths hold each stamp one XGMII cycle before it is settled. A step of less than
-  4.4 ns never unlocks a domain, and one of 4.4 to 11.6 ns unlocks some domains and not
-  others, by the catch phase of the mark against the 8 ns capture limit. After its mark a
-  domain that stays locked gives stamps that carry the remaining phase error without the
-  flag until the loop has followed it.
+  4.4 ns never unlocks a domain, one of 11.6 ns or more always does, and between the two
+  the catch phase of the domain's mark against the 8 ns capture limit decides. After its
+  mark a domain that stays locked gives stamps that carry the remaining phase error
+  without the flag until the loop has followed it.
 - A frame flagged for two-step that finds the transmit tag queue of its port full (four
   frames stamped and not yet paired) gets no two-step entry. `TWO_STEP_MISSED` counts such
   frames over all ports, so software learns neither the port nor the tag. The count is
