@@ -29,6 +29,11 @@ Parameters
      - 256
      - 16 to 256
      - Entries in each of the two banks of a port's gate control list.
+   * - ``NUM_STREAMS``
+     - 1,024
+     - 64 to 1,024, a power of two
+     - Stream handles, entries of the stream table and configuration words
+       (``doc/streams.rst``).
 
 Ports
 -----
@@ -167,15 +172,18 @@ give each flop both values, and every other flop at X.
        link-down port. ``xgmii_txd`` carries idle during reset. The port's transmit local
        time loses lock, and a two-step stamp in flight is lost.
 
-A port that is link-down or disabled drops received frames, admits nothing to its queues
-and discards the frames already queued for it, each counted as a drop.
+A port that is link-down or disabled drops received frames and admits nothing to its
+queues. The frames queued for it are discarded while it stays down, each counted in
+``DROP`` reason 6, and those still queued when it is up again are sent.
 
 Port enable
 -----------
 
 A port is enabled by ``PORT_ENABLE`` in its ``PORT_CTRL`` once the buffer manager reports
 ``INIT_DONE``. When software clears the bit, the port parks. The receive side aborts a
-frame in progress, the transmit side ends the mPacket in progress and sends idle, the frames queued for the port are dropped, and verification
+frame in progress and counts it in ``RX_ABORTS``, or in ``MM_ASSEMBLY_ERRORS`` for a pMAC
+frame whose reassembly is open between two fragments. The transmit side ends the mPacket
+in progress and sends idle, the frames queued for the port are dropped, and verification
 returns to INIT_VERIFICATION with its attempt count cleared. The port's gate control list,
 shapers and HOLD keep running on the schedule, and its XGMII local times stay locked.
 
@@ -239,8 +247,11 @@ Register map
 
 The AXI4-Lite address selects a unit window with bits 19:16. Registers are 32 bits wide
 and word aligned. A read or write of an address that no register decodes, inside or outside
-a window, completes with SLVERR and has no effect. A write with some strobes low updates
-only the enabled octets of a read-write register.
+a window, completes with SLVERR and has no effect. A write with some strobes low writes
+only the enabled octets of any register, so a W1C bit or a command bit whose octet has its
+strobe low is not written. A command register of the forwarding database or the stream
+table takes such octets as zero, and ``ENTRY_CTL`` of a gate list is written whole by a
+write with any strobe set.
 
 .. list-table::
    :header-rows: 1
@@ -287,21 +298,20 @@ Requests that meet
 
 .. include:: regs/races.rst
 
-Release 3: streams (specified, not built)
------------------------------------------
+Release 3: streams
+------------------
 
-The stream path of release 3 is specified in ``doc/streams.rst`` and is not built yet.
-Nothing in this section exists in the current design, and the register header does not
-list it. No port of ``kt_switch`` changes. After a core reset ``STREAM_ID_EN`` is 0, so
-no frame is identified and the switch behaves as in release 2.
+The stream path of release 3 is specified in ``doc/streams.rst``. It adds no port to
+``kt_switch``. After a core reset ``STREAM_ID_EN`` is 0, so no frame is identified and
+the switch behaves as in release 2.
 
 .. list-table::
    :header-rows: 1
 
    * - Item
      - Release 3
-   * - Parameter ``NUM_STREAMS``
-     - 1,024, a power of two from 64 to 1,024
+   * - Parameter
+     - ``NUM_STREAMS``
    * - Classifier window
      - Stream block at 0x1000 to 0x10AC. ``DECISIONS_7`` (0x438) counts frames dropped at
        a closed stream gate (``RSN_DROP_GATE``). Events 0 to 3 are used.

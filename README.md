@@ -390,9 +390,11 @@ found by a test, a proof or a reading of the design.
   in between carry the old time, flagged UNCERTAIN by a step count that the time bus sends
   ahead of the step (`doc/time.rst`). That the count always arrives in time rests on the
   worst catch of its synchronizer, which simulation does not show, so the receive and
-  transmit paths hold each stamp one XGMII cycle before it is settled. A step below the
-  8 ns capture limit does not unlock a domain, so after its mark the stamps carry the
-  remaining phase error without the flag until the loop has followed it.
+  transmit paths hold each stamp one XGMII cycle before it is settled. A step of less than
+  4.4 ns never unlocks a domain, one of 11.6 ns or more always does, and between the two
+  the catch phase of the domain's mark against the 8 ns capture limit decides. After its
+  mark a domain that stays locked gives stamps that carry the remaining phase error
+  without the flag until the loop has followed it.
 - A frame flagged for two-step that finds the transmit tag queue of its port full (four
   frames stamped and not yet paired) gets no two-step entry. `TWO_STEP_MISSED` counts such
   frames over all ports, so software learns neither the port nor the tag. The count is
@@ -427,8 +429,11 @@ found by a test, a proof or a reading of the design.
   `formal-classifier-bmc` stops at depth 24, shorter than the bound.
 - The register bus tag is one bit per window, so an answer that comes after two further
   time-outs on its window could still be taken (`doc/host.rst`).
-- Learning of new stations keeps up with 6 ports of 64-octet frames but not 8 (about
-  61 M learns/s against 119 M/s needed). Excess learn requests are dropped and counted.
+- Learning of new stations keeps up with 5 ports of 64-octet frames but not 6 or 8. When
+  every frame brings a new station, about 92% of the stations are learned at 6 ports and
+  46% at 8 (`doc/fdb.rst`, measured by a top-level run that is not a test target). The
+  rest are dropped, counted in `LEARN_DROPS` and learned from a later frame of the
+  station.
 - A multicast frame that cannot reserve descriptors for all its destinations loses every
   destination. Admission compares counts up to four cycles old, so a threshold can be
   passed by a few cells.
