@@ -427,6 +427,12 @@ found by a test, a proof or a reading of the design.
   runts on every port at 6 and 8 ports (`runt_burst`). It is not proved.
 - The classifier's bounded decision time is checked only in simulation. The bounded proof
   `formal-classifier-bmc` stops at depth 24, shorter than the bound.
+- Write strobes: a gate list's `ENTRY_CTL` (of every port and of the stream gate list) is
+  written whole by a write with any strobe set, and the command registers of the
+  database (`COMMAND`) and of the stream table (`TABLE_CMD`, `CFG_CMD`) take an octet
+  whose strobe is low as zero, so a write with the strobe of octet 0 low still starts a
+  command, with code 0 (`doc/interface.rst`, Register map). Found by reading the
+  register blocks, not by a test.
 - The register bus tag is one bit per window, so an answer that comes after two further
   time-outs on its window could still be taken (`doc/host.rst`).
 - Learning of new stations keeps up with 5 ports of 64-octet frames but not 6 or 8. When
