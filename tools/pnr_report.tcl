@@ -25,8 +25,8 @@ set_propagated_clock [all_clocks]
 read_spef $results/6_final.spef
 
 # TIMING
-# Worst slack of each corner, check and clock at the capturing end, and of the pointer and
-# mark bounds.
+# Worst slack of each corner, check and clock at the capturing end, and of the crossing
+# bounds: Gray pointers, FIFO storage, the mark with its step count, and the step count.
 proc worst {corner delay args} {
   set paths [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1 \
     -sort_by_slack {*}$args]
@@ -51,9 +51,22 @@ foreach corner {WC BC} {
   if {[llength $pointers] > 0 && [llength $synchronizers] > 0} {
     puts $out "pointer $corner [worst $corner max -from $pointers -to $synchronizers]"
   }
-  set marks [get_ports -quiet -filter "direction == input" {time_bus_mark[*]}]
+  set storage {}
+  foreach cell [all_registers -cells] {
+    if {[string match *fifo.mem* [get_full_name $cell]]} {
+      lappend storage $cell
+    }
+  }
+  if {[llength $storage] > 0} {
+    puts $out "storage $corner [worst $corner max -from $storage]"
+  }
+  set marks [get_ports -quiet -filter "direction == input" {time_bus_mark[*] time_bus_mark_steps[*]}]
   if {[llength $marks] > 0} {
     puts $out "mark $corner [worst $corner max -from $marks]"
+  }
+  set steps [get_ports -quiet -filter "direction == input" {time_bus_steps[*]}]
+  if {[llength $steps] > 0} {
+    puts $out "steps $corner [worst $corner max -from $steps]"
   }
 }
 set unconstrained [find_timing_paths -path_delay max -unconstrained -group_path_count 100000]
