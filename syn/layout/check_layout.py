@@ -4,6 +4,12 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
+BOUNDS = {
+    "pointer": "Gray pointer bound",
+    "storage": "FIFO storage bound",
+    "mark": "mark bound",
+    "steps": "step count bound",
+}
 
 
 def main():
@@ -22,7 +28,7 @@ def main():
         kind = words[0]
         if kind in ("setup", "hold") and len(words) >= 4:
             slacks[(kind, words[1], words[2])] = words[3:]
-        elif kind in ("pointer", "mark") and len(words) >= 3:
+        elif kind in BOUNDS and len(words) >= 3:
             slacks[(kind, words[1], "")] = words[2:]
         elif kind in ("cells", "macros", "area", "utilization", "unrouted", "wiring_faults", "drc",
                       "unconstrained", "minutes", "equivalence") and len(words) >= 2:
@@ -48,18 +54,13 @@ def main():
                 faults.append(f"{check} misses at {corner}: {figure[0]} ps "
                               f"from {figure[1]} to {figure[2]}")
         if len(args.clocks) > 1:
-            figure = slacks.get(("pointer", corner, ""))
-            if figure is None or figure[0] == "none":
-                faults.append(f"no Gray pointer bound at {corner}")
-            elif float(figure[0]) < 0:
-                faults.append(f"Gray pointer bound misses at {corner}: {figure[0]} ps "
-                              f"from {figure[1]} to {figure[2]}")
-            figure = slacks.get(("mark", corner, ""))
-            if figure is None or figure[0] == "none":
-                faults.append(f"no mark bound at {corner}")
-            elif float(figure[0]) < 0:
-                faults.append(f"mark bound misses at {corner}: {figure[0]} ps "
-                              f"from {figure[1]} to {figure[2]}")
+            for kind, title in BOUNDS.items():
+                figure = slacks.get((kind, corner, ""))
+                if figure is None or figure[0] == "none":
+                    faults.append(f"no {title} at {corner}")
+                elif float(figure[0]) < 0:
+                    faults.append(f"{title} misses at {corner}: {figure[0]} ps "
+                                  f"from {figure[1]} to {figure[2]}")
 
     # ROUTING
     for kind in ("unrouted", "wiring_faults", "drc"):

@@ -65,18 +65,19 @@ if {$switch_patterns ne ""} {
 }
 set xgmii_inputs {}
 set xgmii_outputs {}
-set mark_inputs {}
+set time_inputs {}
 if {$xgmii_clock ne ""} {
   set xgmii_inputs [get_ports -quiet -filter "direction == input" {xgmii_*}]
   set xgmii_inputs [lsearch -all -inline -not -exact [names $xgmii_inputs] $xgmii_clock]
   set xgmii_inputs [get_ports -quiet $xgmii_inputs]
   set xgmii_outputs [get_ports -quiet -filter "direction == output" {xgmii_*}]
-  set mark_inputs [get_ports -quiet -filter "direction == input" {time_bus_mark[*]}]
+  set time_inputs [get_ports -quiet -filter "direction == input" \
+    {time_bus_mark[*] time_bus_mark_steps[*] time_bus_steps[*]}]
 }
 
 set fixed_ports [concat $clock_ports $reset_port [names $switch_inputs] \
   [names $switch_outputs] [names $xgmii_inputs] \
-  [names $xgmii_outputs] [names $mark_inputs]]
+  [names $xgmii_outputs] [names $time_inputs]]
 proc unit_ports {direction fixed} {
   set selected {}
   foreach port [get_ports -quiet -filter "direction == $direction" *] {
@@ -126,10 +127,10 @@ if {[llength $xgmii_outputs] > 0} {
   set_output_delay -min -40 -clock $xgmii_clock $xgmii_outputs
 }
 
-# The mark of the time bus feeds only the local time, so it takes no input delay and is
-# bounded as a crossing below.
-if {[llength $mark_inputs] > 0} {
-  set_input_delay 0 -clock core_clk $mark_inputs
+# The mark and the step counts of the time bus feed only the local time, so they take no
+# input delay and are bounded as crossings below.
+if {[llength $time_inputs] > 0} {
+  set_input_delay 0 -clock core_clk $time_inputs
 }
 
 # DRIVE AND LOAD
@@ -137,21 +138,29 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 set_load 4 [all_outputs]
 
 # CLOCK CROSSINGS
-# The top puts the domains in asynchronous clock groups, which would also override the
-# maximum delay on the Gray pointers below. Here every path between the domains is cut by
-# a false path instead, except those that start at a Gray pointer register.
-proc crossing_starts {clock pointers} {
-  set starts {}
+# No clock groups, because a clock group would override the maximum delays below. Every
+# path between the domains is cut by a false path from its start instead, except those
+# that start at a Gray pointer, at the storage of a FIFO or at the mark and step inputs.
+proc crossing_registers {clock kind} {
+  set selected {}
   foreach cell [all_registers -clock $clock -cells] {
-    if {[string match *_gray_q* [get_full_name $cell]] == $pointers} {
-      lappend starts $cell
+    set name [get_full_name $cell]
+    if {[string match *_gray_q* $name]} {
+      set found pointer
+    } elseif {[string match *fifo.mem* $name]} {
+      set found storage
+    } else {
+      set found other
+    }
+    if {$found eq $kind} {
+      lappend selected $cell
     }
   }
-  return $starts
+  return $selected
 }
 
 proc cut_crossing {from to inputs} {
-  set_false_path -from [crossing_starts $from 0] -to [get_clocks $to]
+  set_false_path -from [crossing_registers $from other] -to [get_clocks $to]
   if {[llength $inputs] > 0} {
     set_false_path -from $inputs -to [get_clocks $to]
   }
@@ -169,18 +178,31 @@ if {$xgmii_clock ne ""} {
   # Each bit of a Gray pointer must reach the first synchronizer flop within 2,000 ps, less
   # than the 2,778 ps core period, so that the far side never takes two bits of one step in
   # different cycles. Hold between the unrelated clocks means nothing, so it is cut.
-  foreach {from to} [list core_clk $xgmii_clock $xgmii_clock core_clk] {
-    set pointers [crossing_starts $from 1]
+  # A FIFO word is written at the edge that moves the write pointer, and the read side
+  # uses it only after that pointer has passed two synchronizer flops, so the word has two
+  # read periods to reach a register there. It is given one, as a path of the read domain.
+  foreach {from to period} [list core_clk $xgmii_clock $xgmii_period \
+                               $xgmii_clock core_clk $core_period] {
+    set pointers [crossing_registers $from pointer]
     set_max_delay 2000 -ignore_clock_latency -from $pointers -to [get_clocks $to]
     set_false_path -hold -from $pointers -to [get_clocks $to]
+    set storage [crossing_registers $from storage]
+    if {[llength $storage] > 0} {
+      set_max_delay $period -ignore_clock_latency -from $storage -to [get_clocks $to]
+      set_false_path -hold -from $storage -to [get_clocks $to]
+    }
   }
 
-  # The mark is bundled data. It is held for 69 core cycles, and the local time reads it
-  # only after its toggle has passed a two-flop synchronizer, at least two XGMII cycles
-  # later. Each mark bit must therefore settle within 2,000 ps of the port, less than the
-  # 2,778 ps core period, and its hold check is cut like that of the pointers.
-  set_max_delay 2000 -ignore_clock_latency -from $mark_inputs -to [get_clocks $xgmii_clock]
-  set_false_path -hold -from $mark_inputs -to [get_clocks $xgmii_clock]
+  # The mark and mark_steps are bundled data, held for 69 core cycles and read only after
+  # the mark's toggle has passed a two-flop synchronizer. The step count steps is Gray and
+  # has a synchronizer of its own, and it leads the step by three core cycles, within
+  # which it must reach the first flop or a stamp taken after the step is not flagged
+  # UNCERTAIN. Every bit of the three gets 2,000 ps from the port, less than one core
+  # period, and no hold check.
+  if {[llength $time_inputs] > 0} {
+    set_max_delay 2000 -ignore_clock_latency -from $time_inputs -to [get_clocks $xgmii_clock]
+    set_false_path -hold -from $time_inputs -to [get_clocks $xgmii_clock]
+  }
 }
 
 # EXCEPTIONS
