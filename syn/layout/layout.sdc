@@ -206,7 +206,8 @@ if {$xgmii_clock ne ""} {
 }
 
 # EXCEPTIONS
-# The resets are untimed until the layout builds their trees, as in the top constraints.
+# The resets are untimed in synthesis, before placement builds their trees. The layout
+# sets KT_TIME_RESETS to time them from floorplan on.
 if {![info exists ::env(KT_TIME_RESETS)] || !$::env(KT_TIME_RESETS)} {
   set resets [get_ports -quiet -filter "direction == input" {*rst_n}]
   if {[llength $resets] > 0} {
