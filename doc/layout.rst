@@ -80,7 +80,8 @@ A layout passes when all of these hold:
 * No setup slack is negative at the slow corner (SS, 0.63 V, 100 C) and no hold slack at
   the fast corner (FF, 0.77 V, 25 C), and neither is negative at the other corner, on
   every clock of the layout.
-* The Gray pointer bound and the time mark bound below are met at both corners.
+* The crossing bounds below (Gray pointers, FIFO storage, the time mark and the step
+  counts) are met at both corners.
 * The equivalence checker ends with exit 0. Any other exit, including no answer within
   its hour, is a failure.
 
@@ -144,7 +145,7 @@ Constraints
 
 Every layout is constrained by ``syn/layout/layout.sdc``, derived from the budgets of
 ``syn/kt_switch.sdc`` (see ``doc/synthesis.rst``). Apart from the XGMII ports and the time
-mark, it names no port. The clock, reset and switch ports come from the layout's
+bus ports of the MAC Merge units, it names no port. The clock, reset and switch ports come from the layout's
 variables, and every other port meets another unit or block on the core clock. We checked
 that this gives each unit the same port groups as the lists of its former constraints.
 The clocks, uncertainties, drive and load are those of the top. Times are in ps.
@@ -176,31 +177,62 @@ budgets meets the core clock. A path that runs straight through a layout from in
 output has no time left under this split, and fails. Such a path then needs a register
 on one side. The minimum delays are those of the top's host ports.
 
-The resets are timed in every layout. ``config.mk`` sets ``KT_TIME_RESETS`` to 1 for
-the whole flow, so the reset inputs carry the input delays above from floorplan on, and
-placement builds their buffer trees before the clock tree and timing repair.
+The resets are timed in every layout. ``layout.sdc`` cuts the reset inputs only where
+``KT_TIME_RESETS`` is not set, which is in the synthesis step, before any buffer tree
+drives them. ``config.mk`` sets it to 1 for the whole flow, so the reset inputs carry the
+input delays above from floorplan on, and placement builds their buffer trees before the
+clock tree and timing repair.
 
 The receive MAC Merge holds one ``kt_async_fifo`` and the transmit MAC Merge two, the
-word FIFO and the FIFO that returns two-step stamps to the core domain. At the top the
-domains are in asynchronous clock groups, but a clock group and a false path both beat a
-maximum delay, which would leave the skew between the bits of a Gray pointer unbounded.
-The layout constraints therefore have no clock groups. Every path between the domains is
-cut by a false path from its start registers and input ports, except the paths that start
-at a Gray pointer register (``wr_gray_q``, ``rd_gray_q``) or at a bit of the time mark.
-The pointers get a maximum delay of 2,000 ps to the first synchronizer flop, less than the
-2,778 ps core period, the faster of the two clocks, and no hold check. The patterns match
-the pointers and synchronizers of every FIFO in the unit by name, and we checked in the
-netlists that they catch both FIFOs of the transmit side.
+word FIFO and the FIFO that returns two-step stamps to the core domain. Each MAC Merge unit
+also holds a local time (``kt_time_local``) in its XGMII domain, which reads the time bus.
+A clock group or a false path beats a maximum delay, so the layout constraints have no
+clock groups. Every path between the two domains is cut by a false path from its start
+registers and input ports, except the paths that start at the crossings in the table
+below, which get a maximum delay and no hold check. Each of their bits is either caught by
+a synchronizer or read only while it is stable, so a hold check between the unrelated
+clocks means nothing. The switch's constraints bound the same crossings
+(``doc/synthesis.rst``).
 
-Each MAC Merge unit also holds a local time (``kt_time_local``) in its XGMII domain, which
-reads the ``mark`` of the time bus as bundled data. The time unit holds the mark for 69
-core cycles, and the local time reads it only after ``mark_toggle`` has passed a two-flop
-synchronizer, at least two XGMII cycles later. The toggle is cut like any other
-synchronized input. The mark ports have no load in the core domain, so they take no input
-delay, and every mark bit gets a maximum delay of 2,000 ps from the port to its first
-register in the XGMII domain, less than one core period, and no hold check. The other
-fields of the time bus, the two-step port and ``time_locked`` meet the time unit on the
-core clock and take the budget of the table above.
+.. list-table:: Crossing bounds of the MAC Merge layouts
+   :header-rows: 1
+
+   * - From
+     - To
+     - Maximum delay (ps)
+     - Reason
+   * - Gray pointer registers (``wr_gray_q``, ``rd_gray_q``)
+     - the far side's pointer synchronizer
+     - 2,000
+     - A pointer can move at every edge of its clock. Each bit must arrive within less
+       than the 2,778 ps core period, the faster of the two clocks, so that the far side
+       never takes bits of two pointer values in different cycles.
+   * - FIFO storage (``mem``)
+     - registers of the read domain
+     - one read period: 2,778 where the core reads, 6,400 where the XGMII side reads
+     - A word is written at the edge that moves the write pointer, and the read side uses
+       it only after that pointer has passed two synchronizer flops, so the word has two
+       read periods.
+   * - ``time_bus_mark`` and ``time_bus_mark_steps`` ports
+     - registers of the XGMII domain
+     - 2,000
+     - Bundled data. The time unit holds both for 69 core cycles from the edge that flips
+       ``mark_toggle``, and the local time reads them only after the toggle has passed a
+       two-flop synchronizer, at least two XGMII cycles later.
+   * - ``time_bus_steps`` ports
+     - its synchronizer
+     - 2,000
+     - Gray count of the accepted steps, at least six core cycles apart. It leads the step
+       by three core cycles (8.3 ns) and must reach the first flop within that lead, or a
+       stamp taken after the step is not flagged ``UNCERTAIN`` (``doc/time_local.rst``).
+
+The time bus ports have no load in the core domain, so they take no input delay, and
+their bounds run from the port. The patterns match the pointers, synchronizers and storage
+of every FIFO in the unit by name (``*_gray_q*``, ``*pointer_sync*``, ``*fifo.mem*``), and
+we checked in the synthesized netlists that they catch both FIFOs of the transmit side.
+``mark_toggle`` is cut like any other synchronized input. The time bus fields that the
+MAC Merge units leave open (``now``, ``step``), the two-step port and ``time_locked``
+meet the time unit on the core clock and take the budget of the table above.
 
 Clock trees of blocks with macros
 ---------------------------------
@@ -1271,12 +1303,13 @@ What the figures leave out
 * In the blocks with many macros the ports are timed from the clock's arrival at one of
   their registers. This holds only where the top's tree reaches the neighbours at the
   same time, which no layout of the whole switch has yet shown.
-* The FIFO's read data comes from registers of the write domain. It is cut with the other
-  crossings, and only the pointer is bounded. The data are stable well before the pointer
-  that releases them is seen, but that margin is not checked.
-* The time mark's bound starts at the port of each MAC Merge layout. The time unit's own
-  part of the path is timed as a core output under the port budget, and the wire between
-  the units is not measured. The mark has about two XGMII cycles (12.8 ns) in all, so the
-  bound leaves a wide margin, but that margin is not checked.
+* The crossing bounds ignore the latency of the clock trees, so a difference between the
+  trees of the two domains is not counted. The pointers keep 778 ps of the core period
+  for it, and the FIFO storage one read period.
+* The bounds of the time mark and the step counts start at the port of each MAC Merge
+  layout. The time unit's own part of these paths is timed as a core output under the
+  port budget, and the wire between the units is not measured. The mark has about two
+  XGMII cycles (12.8 ns) in all and the step count three core cycles (8.3 ns), so the
+  bounds leave wide margins, but these margins are not checked.
 * The router's DRC is the only rule check. The GDS is not merged, and no sign-off DRC or
   LVS is run.
