@@ -38,14 +38,41 @@ proc worst {corner delay args} {
     [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
 }
 
+# The latch of a clock gate borrows from its open phase, which shows as zero slack at its
+# input. Its input and the path through it to the gate are reported apart, and the setup
+# figures are those of the other endpoints.
+proc worst_except {corner delay skipped args} {
+  set paths [find_timing_paths -path_delay $delay -corner $corner \
+    -group_path_count [expr {[llength $skipped] + 1}] -endpoint_path_count 1 -sort_by_slack {*}$args]
+  foreach path $paths {
+    set endpoint [get_full_name [get_property $path endpoint]]
+    if {[lsearch -exact $skipped $endpoint] < 0} {
+      return [format "%.1f %s %s" [get_property $path slack] \
+        [get_full_name [get_property $path startpoint]] $endpoint]
+    }
+  }
+  return none
+}
+
+set latch_inputs [all_registers -level_sensitive -data_pins]
+set latch_outputs [all_registers -level_sensitive -output_pins]
+set latch_names {}
+foreach pin $latch_inputs {
+  lappend latch_names [get_full_name $pin]
+}
+
 foreach corner {WC BC} {
   foreach clock_object [all_clocks] {
     set clock [get_name $clock_object]
-    puts $out "setup $corner $clock [worst $corner max -path_group $clock]"
+    puts $out "setup $corner $clock [worst_except $corner max $latch_names -path_group $clock]"
     puts $out "hold $corner $clock [worst $corner min -path_group $clock]"
   }
-  puts $out "setup $corner all [worst $corner max]"
+  puts $out "setup $corner all [worst_except $corner max $latch_names]"
   puts $out "hold $corner all [worst $corner min]"
+  if {[llength $latch_inputs] > 0} {
+    puts $out "latch $corner [worst $corner max -to $latch_inputs]"
+    puts $out "gate $corner [worst $corner max -through $latch_outputs]"
+  }
   set pointers [get_cells -quiet -hierarchical *_gray_q*]
   set synchronizers [get_cells -quiet -hierarchical *pointer_sync.stage_q*]
   if {[llength $pointers] > 0 && [llength $synchronizers] > 0} {
