@@ -10,6 +10,10 @@ BOUNDS = {
     "mark": "mark bound",
     "steps": "step count bound",
 }
+LATCHES = {
+    "latch": "setup at a clock gate's latch",
+    "gate": "setup through a clock gate's latch",
+}
 
 
 def main():
@@ -28,7 +32,7 @@ def main():
         kind = words[0]
         if kind in ("setup", "hold") and len(words) >= 4:
             slacks[(kind, words[1], words[2])] = words[3:]
-        elif kind in BOUNDS and len(words) >= 3:
+        elif (kind in BOUNDS or kind in LATCHES) and len(words) >= 3:
             slacks[(kind, words[1], "")] = words[2:]
         elif kind in ("cells", "macros", "area", "utilization", "unrouted", "wiring_faults", "drc",
                       "unconstrained", "minutes", "equivalence") and len(words) >= 2:
@@ -52,6 +56,15 @@ def main():
                 faults.append(f"no {check} figure at {corner}")
             elif float(figure[0]) < 0:
                 faults.append(f"{check} misses at {corner}: {figure[0]} ps "
+                              f"from {figure[1]} to {figure[2]}")
+        for kind, title in LATCHES.items():
+            figure = slacks.get((kind, corner, ""))
+            if figure is None:
+                continue
+            if figure[0] == "none":
+                faults.append(f"no {title} figure at {corner}")
+            elif float(figure[0]) < 0:
+                faults.append(f"{title} misses at {corner}: {figure[0]} ps "
                               f"from {figure[1]} to {figure[2]}")
         if len(args.clocks) > 1:
             for kind, title in BOUNDS.items():
