@@ -79,7 +79,8 @@ A layout passes when all of these hold:
 * Every net is routed and the router reports no DRC violation.
 * No setup slack is negative at the slow corner (SS, 0.63 V, 100 C) and no hold slack at
   the fast corner (FF, 0.77 V, 25 C), and neither is negative at the other corner, on
-  every clock of the layout.
+  every clock of the layout. This includes the latch of a clock gate, whose input and
+  whose path to the gate are reported apart (see Results).
 * The crossing bounds below (Gray pointers, FIFO storage, the time mark and the step
   counts) are met at both corners.
 * The equivalence checker ends with exit 0. Any other exit, including no answer within
@@ -391,6 +392,19 @@ new signals of the scheduler and MAC Merge interfaces, none of which the unit us
 takes in its modports, and the shared constraints give their ports the groups and budgets
 of their former ones.
 
+Both MAC Merge units were laid out again on the RTL of this tree once the constraints
+bounded the FIFO storage and the step counts of the time bus (commit 153c5f2,
+``nice -n 10 make PNR_THREADS=3 pnr-kt_rx_mm`` and ``pnr-kt_tx_mm``, the two at a time).
+Each took under three minutes from synthesis to the end of the equivalence check. Both
+meet both corners and every crossing bound, and both routed netlists are proved. The
+transmit MAC Merge now holds the realigner, and hold repair put 9,340 buffers into it.
+
+The latch of each unit's clock gate (``kt_clock_gate``) opens when the clock falls, and
+``mm_clock_on`` reaches it after the input budget of half the period, so the latch borrows
+from its open phase and the timer shows zero slack at its input. The path through the
+latch to the gate carries the borrowed time and keeps 910 ps in the transmit MAC Merge at
+the slow corner. The report gives both figures apart from those of the other endpoints.
+
 .. list-table:: Summary
    :header-rows: 1
 
@@ -399,11 +413,11 @@ of their former ones.
      - Routing and timing
      - Equivalence
    * - ``kt_rx_mm``
-     - 7a271c4
+     - 153c5f2
      - met
      - proved
    * - ``kt_tx_mm``
-     - 146e002
+     - 153c5f2
      - met
      - proved
    * - ``kt_port_ctl``
@@ -554,43 +568,53 @@ with ``BUILD=build/fdb``, and those of the runt filter and the buffer manager's 
 with ``BUILD=build/relayout``. The time unit keeps the clock's seconds in halves of 24
 bits (``doc/time.rst``), and its worst setup path at the slow corner runs from ``u_ns_q``
 to ``pps_left_q`` of the clock, through the output stage's wrap and the seconds compare.
-The transmit MAC Merge keeps the least setup slack of the release-2 layouts that met,
-65 ps at the slow corner from ``core_rst_n`` to ``emac_in_start``, a path from an input
-of the switch to a unit port that has 559 ps between the two budgets.
+The transmit MAC Merge keeps the least setup slack of the layouts that met, 53 ps at the
+slow corner from ``core_rst_n`` to ``two_step_missed``, a path from an input of the switch
+to a unit port that has 559 ps between the two budgets.
 
-.. list-table:: Receive MAC Merge, one port (``make pnr-kt_rx_mm``, commit 7a271c4)
+.. list-table:: Receive MAC Merge, one port (``make pnr-kt_rx_mm``, commit 153c5f2)
    :header-rows: 1
 
    * - Figure
      - Value
    * - Cells
-     - 25,342
+     - 25,841
    * - Macros
      - 0
    * - Area (um2)
-     - 3,559
+     - 3,626
    * - Utilization (%)
-     - 42.1
+     - 41.8
    * - Worst setup slack, ``core_clk``, slow corner (ps)
-     - 266
+     - 165
    * - Worst hold slack, ``core_clk``, slow corner (ps)
-     - 53
+     - 28
    * - Worst setup slack, ``core_clk``, fast corner (ps)
-     - 401
+     - 348
    * - Worst hold slack, ``core_clk``, fast corner (ps)
-     - 19
+     - 16
    * - Worst setup slack, ``xgmii_rx_clk``, slow corner (ps)
-     - 2,167
+     - 2,179
    * - Worst hold slack, ``xgmii_rx_clk``, slow corner (ps)
      - 53
    * - Worst setup slack, ``xgmii_rx_clk``, fast corner (ps)
-     - 3,878
+     - 3,787
    * - Worst hold slack, ``xgmii_rx_clk``, fast corner (ps)
      - 18
+   * - Setup slack at the clock gate's latch, slow / fast corner (ps)
+     - 0 / 0, time borrowed
+   * - Setup slack through the latch to the gate, slow / fast corner (ps)
+     - 1,052 / 1,180
    * - Gray pointer bound slack, slow / fast corner (ps)
-     - 1,839 / 1,926
-   * - Time mark bound slack, slow / fast corner (ps)
-     - 274 / 1,166
+     - 1,835 / 1,925
+   * - FIFO storage bound slack, slow / fast corner (ps)
+     - 1,654 / 2,246
+   * - ``mark`` and ``mark_steps`` bound slack, slow / fast corner (ps)
+     - 155 / 1,105
+   * - ``steps`` bound slack, slow / fast corner (ps)
+     - 1,932 / 1,969
+   * - Hold buffers
+     - 416
    * - Router DRC violations
      - 0
    * - Unrouted nets
@@ -598,41 +622,51 @@ of the switch to a unit port that has 559 ps between the two budgets.
    * - Equivalence of the routed netlist
      - proved (exit 0)
    * - Run time of placement and routing (min)
-     - 4
+     - 1
 
-.. list-table:: Transmit MAC Merge, one port (``make pnr-kt_tx_mm``, commit 146e002)
+.. list-table:: Transmit MAC Merge, one port (``make pnr-kt_tx_mm``, commit 153c5f2)
    :header-rows: 1
 
    * - Figure
      - Value
    * - Cells
-     - 44,726
+     - 49,841
    * - Macros
      - 0
    * - Area (um2)
-     - 5,981
+     - 6,528
    * - Utilization (%)
-     - 46.4
+     - 47.7
    * - Worst setup slack, ``core_clk``, slow corner (ps)
-     - 65
+     - 53
    * - Worst hold slack, ``core_clk``, slow corner (ps)
-     - 47
+     - 38
    * - Worst setup slack, ``core_clk``, fast corner (ps)
      - 300
    * - Worst hold slack, ``core_clk``, fast corner (ps)
-     - 14
-   * - Worst setup slack, ``xgmii_tx_clk``, slow corner (ps)
-     - 2,103
-   * - Worst hold slack, ``xgmii_tx_clk``, slow corner (ps)
-     - 14
-   * - Worst setup slack, ``xgmii_tx_clk``, fast corner (ps)
-     - 3,490
-   * - Worst hold slack, ``xgmii_tx_clk``, fast corner (ps)
      - 19
+   * - Worst setup slack, ``xgmii_tx_clk``, slow corner (ps)
+     - 2,108
+   * - Worst hold slack, ``xgmii_tx_clk``, slow corner (ps)
+     - 35
+   * - Worst setup slack, ``xgmii_tx_clk``, fast corner (ps)
+     - 3,558
+   * - Worst hold slack, ``xgmii_tx_clk``, fast corner (ps)
+     - 18
+   * - Setup slack at the clock gate's latch, slow / fast corner (ps)
+     - 0 / 0, time borrowed
+   * - Setup slack through the latch to the gate, slow / fast corner (ps)
+     - 910 / 1,120
    * - Gray pointer bound slack, slow / fast corner (ps)
-     - 1,785 / 1,905
-   * - Time mark bound slack, slow / fast corner (ps)
-     - 197 / 1,126
+     - 1,815 / 1,917
+   * - FIFO storage bound slack, slow / fast corner (ps)
+     - 2,450 / 2,623
+   * - ``mark`` and ``mark_steps`` bound slack, slow / fast corner (ps)
+     - 137 / 1,096
+   * - ``steps`` bound slack, slow / fast corner (ps)
+     - 1,933 / 1,969
+   * - Hold buffers
+     - 9,340
    * - Router DRC violations
      - 0
    * - Unrouted nets
@@ -640,7 +674,7 @@ of the switch to a unit port that has 559 ps between the two budgets.
    * - Equivalence of the routed netlist
      - proved (exit 0)
    * - Run time of placement and routing (min)
-     - 6
+     - 2
 
 .. list-table:: Port control, one port (``make pnr-kt_port_ctl``, commit 444a950)
    :header-rows: 1
