@@ -180,14 +180,15 @@ if {$xgmii_clock ne ""} {
   # different cycles. Hold between the unrelated clocks means nothing, so it is cut.
   # A FIFO word is written at the edge that moves the write pointer, and the read side
   # uses it only after that pointer has passed two synchronizer flops, so the word has two
-  # read periods to reach a register there. It gets the pointer's 2,000 ps.
-  foreach {from to} [list core_clk $xgmii_clock $xgmii_clock core_clk] {
+  # read periods to reach a register there. It is given one, as a path of the read domain.
+  foreach {from to period} [list core_clk $xgmii_clock $xgmii_period \
+                               $xgmii_clock core_clk $core_period] {
     set pointers [crossing_registers $from pointer]
     set_max_delay 2000 -ignore_clock_latency -from $pointers -to [get_clocks $to]
     set_false_path -hold -from $pointers -to [get_clocks $to]
     set storage [crossing_registers $from storage]
     if {[llength $storage] > 0} {
-      set_max_delay 2000 -ignore_clock_latency -from $storage -to [get_clocks $to]
+      set_max_delay $period -ignore_clock_latency -from $storage -to [get_clocks $to]
       set_false_path -hold -from $storage -to [get_clocks $to]
     }
   }
