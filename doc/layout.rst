@@ -393,11 +393,16 @@ takes in its modports, and the shared constraints give their ports the groups an
 of their former ones.
 
 Both MAC Merge units were laid out again on the RTL of this tree once the constraints
-bounded the FIFO storage and the step counts of the time bus (commit 153c5f2,
+bounded the FIFO storage and the step counts of the time bus (commit 33b2d1d,
 ``nice -n 10 make PNR_THREADS=3 pnr-kt_rx_mm`` and ``pnr-kt_tx_mm``, the two at a time).
-Each took under three minutes from synthesis to the end of the equivalence check. Both
+Each took under four minutes from synthesis to the end of the equivalence check. Both
 meet both corners and every crossing bound, and both routed netlists are proved. The
 transmit MAC Merge now holds the realigner, and hold repair put 9,340 buffers into it.
+Its mark bound keeps 137 ps at the slow corner, on the path from ``time_bus_mark`` through
+the compare and the adders of the local time. A run with the FIFO storage held to
+2,000 ps instead of one read period (commit f5f8fdb) placed the unit differently and
+missed that bound by 29.7 ps, from ``time_bus_mark[62]`` to ``second_q[0]``, so the margin
+is small.
 
 The latch of each unit's clock gate (``kt_clock_gate``) opens when the clock falls, and
 ``mm_clock_on`` reaches it after the input budget of half the period, so the latch borrows
@@ -413,11 +418,11 @@ the slow corner. The report gives both figures apart from those of the other end
      - Routing and timing
      - Equivalence
    * - ``kt_rx_mm``
-     - 153c5f2
+     - 33b2d1d
      - met
      - proved
    * - ``kt_tx_mm``
-     - 153c5f2
+     - 33b2d1d
      - met
      - proved
    * - ``kt_port_ctl``
@@ -572,7 +577,7 @@ The transmit MAC Merge keeps the least setup slack of the layouts that met, 53 p
 slow corner from ``core_rst_n`` to ``two_step_missed``, a path from an input of the switch
 to a unit port that has 559 ps between the two budgets.
 
-.. list-table:: Receive MAC Merge, one port (``make pnr-kt_rx_mm``, commit 153c5f2)
+.. list-table:: Receive MAC Merge, one port (``make pnr-kt_rx_mm``, commit 33b2d1d)
    :header-rows: 1
 
    * - Figure
@@ -624,7 +629,7 @@ to a unit port that has 559 ps between the two budgets.
    * - Run time of placement and routing (min)
      - 1
 
-.. list-table:: Transmit MAC Merge, one port (``make pnr-kt_tx_mm``, commit 153c5f2)
+.. list-table:: Transmit MAC Merge, one port (``make pnr-kt_tx_mm``, commit 33b2d1d)
    :header-rows: 1
 
    * - Figure
@@ -1340,6 +1345,8 @@ What the figures leave out
 * The crossing bounds ignore the latency of the clock trees, so a difference between the
   trees of the two domains is not counted. The pointers keep 778 ps of the core period
   for it, and the FIFO storage one read period.
+* Paths into the other synchronizers (the FIFO's reset handshake, ``mark_toggle`` and the
+  status levels) are cut in the layouts, so their delay is not checked there.
 * The bounds of the time mark and the step counts start at the port of each MAC Merge
   layout. The time unit's own part of these paths is timed as a core output under the
   port budget, and the wire between the units is not measured. The mark has about two

@@ -130,7 +130,7 @@ design review with its cases in `doc/design_review.rst`.
 | Protocol models | no error | MAC Merge 76,263 and 62,399 states, FIFO reset handshake 418,947 states, FRER recovery pipeline 10,350,131 states, no error | `make model` (outside CI) |
 | Core clock at the slow corner, full size, before layout | 2,778 ps, 150 ps kept for layout | met, worst 130 ps, no endpoint misses. The host, time unit and receive MAC Merge keep 306, 473 and 441 ps after their timing pass. The buffer manager (131 ps) and the egress scheduler (130 ps) keep less than the 150 ps (known issue) | `make synth` (outside CI, commit 85da3e0) |
 | Cells, flops and macros, full size | | 1,254,123 cells, 267,646 flops, 560 macros | `make synth` (outside CI, commit 85da3e0) |
-| Layout, unit by unit, both corners, equivalence of the routed netlist | no miss | 23 of 24 layouts met and proved, the scheduler, the egress block, the meta RAM, the allocator (its free list banks proved apart) and the cell RAM's data bank and link RAM among them. Both MAC Merge units meet every crossing bound (Gray pointers, FIFO storage, `mark`, `mark_steps`, `steps`) on this tree's RTL (commit 153c5f2). The whole cell RAM misses (known issue) | `make pnr` (outside CI) |
+| Layout, unit by unit, both corners, equivalence of the routed netlist | no miss | 23 of 24 layouts met and proved, the scheduler, the egress block, the meta RAM, the allocator (its free list banks proved apart) and the cell RAM's data bank and link RAM among them. Both MAC Merge units meet every crossing bound (Gray pointers, FIFO storage, `mark`, `mark_steps`, `steps`) on this tree's RTL (commit 33b2d1d). The whole cell RAM misses (known issue) | `make pnr` (outside CI) |
 | Gate-level reset from X, and a top-level test on the netlist (release-2 RTL, commit 1e9288c) | every control output known, test passes | reset passes over 8 start seeds of the 96 FIFO handshake flops (2 ports, pps and the gate and HOLD outputs checked too), smoke (2 ports) and express latency (3 ports, worst 321.4 ns) pass | `make gls` (outside CI) |
 
 Synthesis figures per unit are in `doc/synthesis.rst`, layout figures in `doc/layout.rst`,
@@ -356,10 +356,12 @@ found by a test, a proof or a reading of the design.
   bank select, the read multiplexer and the output registers. The whole switch and the
   buffer manager at 16,384 cells have no layout, and the bounds of the time mark and the
   step counts are checked inside each MAC Merge layout only, not on the wire from the time
-  unit. The transmit MAC Merge meets with 53 ps of setup slack. Both MAC Merge layouts are
-  of this tree's RTL (commit 153c5f2), the others of commit 037cbe5 or earlier
-  (`doc/layout.rst` names each one's commit). This tree's later changes to the buffer
-  manager, scheduler, host and time unit are not laid out.
+  unit. The transmit MAC Merge meets with 53 ps of setup slack and its mark bound with
+  137 ps, and a run that placed it differently missed the mark bound by 29.7 ps. Both MAC
+  Merge layouts are of this tree's RTL (commit 33b2d1d), the others of commit 037cbe5 or
+  earlier (`doc/layout.rst` names each one's commit). This tree's later changes to the
+  buffer manager, scheduler, host and time unit are not laid out. Paths into the
+  synchronizers other than the FIFO pointers and the step count are cut in the layouts.
 - The layouts of the blocks with many macros (scheduler, egress block, cell and meta RAMs)
   time their ports from the clock's arrival at one of their registers, on the ground that
   the top's tree is balanced to each block's insertion delay, which holds only once a
