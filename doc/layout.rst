@@ -79,8 +79,10 @@ A layout passes when all of these hold:
 * Every net is routed and the router reports no DRC violation.
 * No setup slack is negative at the slow corner (SS, 0.63 V, 100 C) and no hold slack at
   the fast corner (FF, 0.77 V, 25 C), and neither is negative at the other corner, on
-  every clock of the layout.
-* The Gray pointer bound and the time mark bound below are met at both corners.
+  every clock of the layout. This includes the latch of a clock gate, whose input and
+  whose path to the gate are reported apart (see Results).
+* The crossing bounds below (Gray pointers, FIFO storage, the time mark and the step
+  counts) are met at both corners.
 * The equivalence checker ends with exit 0. Any other exit, including no answer within
   its hour, is a failure.
 
@@ -144,7 +146,7 @@ Constraints
 
 Every layout is constrained by ``syn/layout/layout.sdc``, derived from the budgets of
 ``syn/kt_switch.sdc`` (see ``doc/synthesis.rst``). Apart from the XGMII ports and the time
-mark, it names no port. The clock, reset and switch ports come from the layout's
+bus ports of the MAC Merge units, it names no port. The clock, reset and switch ports come from the layout's
 variables, and every other port meets another unit or block on the core clock. We checked
 that this gives each unit the same port groups as the lists of its former constraints.
 The clocks, uncertainties, drive and load are those of the top. Times are in ps.
@@ -176,31 +178,62 @@ budgets meets the core clock. A path that runs straight through a layout from in
 output has no time left under this split, and fails. Such a path then needs a register
 on one side. The minimum delays are those of the top's host ports.
 
-The resets are timed in every layout. ``config.mk`` sets ``KT_TIME_RESETS`` to 1 for
-the whole flow, so the reset inputs carry the input delays above from floorplan on, and
-placement builds their buffer trees before the clock tree and timing repair.
+The resets are timed in every layout. ``layout.sdc`` cuts the reset inputs only where
+``KT_TIME_RESETS`` is not set, which is in the synthesis step, before any buffer tree
+drives them. ``config.mk`` sets it to 1 for the whole flow, so the reset inputs carry the
+input delays above from floorplan on, and placement builds their buffer trees before the
+clock tree and timing repair.
 
 The receive MAC Merge holds one ``kt_async_fifo`` and the transmit MAC Merge two, the
-word FIFO and the FIFO that returns two-step stamps to the core domain. At the top the
-domains are in asynchronous clock groups, but a clock group and a false path both beat a
-maximum delay, which would leave the skew between the bits of a Gray pointer unbounded.
-The layout constraints therefore have no clock groups. Every path between the domains is
-cut by a false path from its start registers and input ports, except the paths that start
-at a Gray pointer register (``wr_gray_q``, ``rd_gray_q``) or at a bit of the time mark.
-The pointers get a maximum delay of 2,000 ps to the first synchronizer flop, less than the
-2,778 ps core period, the faster of the two clocks, and no hold check. The patterns match
-the pointers and synchronizers of every FIFO in the unit by name, and we checked in the
-netlists that they catch both FIFOs of the transmit side.
+word FIFO and the FIFO that returns two-step stamps to the core domain. Each MAC Merge unit
+also holds a local time (``kt_time_local``) in its XGMII domain, which reads the time bus.
+A clock group or a false path beats a maximum delay, so the layout constraints have no
+clock groups. Every path between the two domains is cut by a false path from its start
+registers and input ports, except the paths that start at the crossings in the table
+below, which get a maximum delay and no hold check. Each of their bits is either caught by
+a synchronizer or read only while it is stable, so a hold check between the unrelated
+clocks means nothing. The switch's constraints bound the same crossings
+(``doc/synthesis.rst``).
 
-Each MAC Merge unit also holds a local time (``kt_time_local``) in its XGMII domain, which
-reads the ``mark`` of the time bus as bundled data. The time unit holds the mark for 69
-core cycles, and the local time reads it only after ``mark_toggle`` has passed a two-flop
-synchronizer, at least two XGMII cycles later. The toggle is cut like any other
-synchronized input. The mark ports have no load in the core domain, so they take no input
-delay, and every mark bit gets a maximum delay of 2,000 ps from the port to its first
-register in the XGMII domain, less than one core period, and no hold check. The other
-fields of the time bus, the two-step port and ``time_locked`` meet the time unit on the
-core clock and take the budget of the table above.
+.. list-table:: Crossing bounds of the MAC Merge layouts
+   :header-rows: 1
+
+   * - From
+     - To
+     - Maximum delay (ps)
+     - Reason
+   * - Gray pointer registers (``wr_gray_q``, ``rd_gray_q``)
+     - the far side's pointer synchronizer
+     - 2,000
+     - A pointer can move at every edge of its clock. Each bit must arrive within less
+       than the 2,778 ps core period, the faster of the two clocks, so that the far side
+       never takes bits of two pointer values in different cycles.
+   * - FIFO storage (``mem``)
+     - registers of the read domain
+     - one read period: 2,778 where the core reads, 6,400 where the XGMII side reads
+     - A word is written at the edge that moves the write pointer, and the read side uses
+       it only after that pointer has passed two synchronizer flops, so the word has two
+       read periods.
+   * - ``time_bus_mark`` and ``time_bus_mark_steps`` ports
+     - registers of the XGMII domain
+     - 2,000
+     - Bundled data. The time unit holds both for 69 core cycles from the edge that flips
+       ``mark_toggle``, and the local time reads them only after the toggle has passed a
+       two-flop synchronizer, at least two XGMII cycles later.
+   * - ``time_bus_steps`` ports
+     - its synchronizer
+     - 2,000
+     - Gray count of the accepted steps, at least six core cycles apart. It leads the step
+       by three core cycles (8.3 ns) and must reach the first flop within that lead, or a
+       stamp taken after the step is not flagged ``UNCERTAIN`` (``doc/time_local.rst``).
+
+The time bus ports have no load in the core domain, so they take no input delay, and
+their bounds run from the port. The patterns match the pointers, synchronizers and storage
+of every FIFO in the unit by name (``*_gray_q*``, ``*pointer_sync*``, ``*fifo.mem*``), and
+we checked in the synthesized netlists that they catch both FIFOs of the transmit side.
+``mark_toggle`` is cut like any other synchronized input. The time bus fields that the
+MAC Merge units leave open (``now``, ``step``), the two-step port and ``time_locked``
+meet the time unit on the core clock and take the budget of the table above.
 
 Clock trees of blocks with macros
 ---------------------------------
@@ -359,6 +392,24 @@ new signals of the scheduler and MAC Merge interfaces, none of which the unit us
 takes in its modports, and the shared constraints give their ports the groups and budgets
 of their former ones.
 
+Both MAC Merge units were laid out again on the RTL of this tree once the constraints
+bounded the FIFO storage and the step counts of the time bus (commit 33b2d1d,
+``nice -n 10 make PNR_THREADS=3 pnr-kt_rx_mm`` and ``pnr-kt_tx_mm``, the two at a time).
+Each took under four minutes from synthesis to the end of the equivalence check. Both
+meet both corners and every crossing bound, and both routed netlists are proved. The
+transmit MAC Merge now holds the realigner, and hold repair put 9,340 buffers into it.
+Its mark bound keeps 137 ps at the slow corner, on the path from ``time_bus_mark`` through
+the compare and the adders of the local time. A run with the FIFO storage held to
+2,000 ps instead of one read period (commit f5f8fdb) placed the unit differently and
+missed that bound by 29.7 ps, from ``time_bus_mark[62]`` to ``second_q[0]``, so the margin
+is small.
+
+The latch of each unit's clock gate (``kt_clock_gate``) opens when the clock falls, and
+``mm_clock_on`` reaches it after the input budget of half the period, so the latch borrows
+from its open phase and the timer shows zero slack at its input. The path through the
+latch to the gate carries the borrowed time and keeps 910 ps in the transmit MAC Merge at
+the slow corner. The report gives both figures apart from those of the other endpoints.
+
 .. list-table:: Summary
    :header-rows: 1
 
@@ -367,11 +418,11 @@ of their former ones.
      - Routing and timing
      - Equivalence
    * - ``kt_rx_mm``
-     - 7a271c4
+     - 33b2d1d
      - met
      - proved
    * - ``kt_tx_mm``
-     - 146e002
+     - 33b2d1d
      - met
      - proved
    * - ``kt_port_ctl``
@@ -522,43 +573,53 @@ with ``BUILD=build/fdb``, and those of the runt filter and the buffer manager's 
 with ``BUILD=build/relayout``. The time unit keeps the clock's seconds in halves of 24
 bits (``doc/time.rst``), and its worst setup path at the slow corner runs from ``u_ns_q``
 to ``pps_left_q`` of the clock, through the output stage's wrap and the seconds compare.
-The transmit MAC Merge keeps the least setup slack of the release-2 layouts that met,
-65 ps at the slow corner from ``core_rst_n`` to ``emac_in_start``, a path from an input
-of the switch to a unit port that has 559 ps between the two budgets.
+The transmit MAC Merge keeps the least setup slack of the layouts that met, 53 ps at the
+slow corner from ``core_rst_n`` to ``two_step_missed``, a path from an input of the switch
+to a unit port that has 559 ps between the two budgets.
 
-.. list-table:: Receive MAC Merge, one port (``make pnr-kt_rx_mm``, commit 7a271c4)
+.. list-table:: Receive MAC Merge, one port (``make pnr-kt_rx_mm``, commit 33b2d1d)
    :header-rows: 1
 
    * - Figure
      - Value
    * - Cells
-     - 25,342
+     - 25,841
    * - Macros
      - 0
    * - Area (um2)
-     - 3,559
+     - 3,626
    * - Utilization (%)
-     - 42.1
+     - 41.8
    * - Worst setup slack, ``core_clk``, slow corner (ps)
-     - 266
+     - 165
    * - Worst hold slack, ``core_clk``, slow corner (ps)
-     - 53
+     - 28
    * - Worst setup slack, ``core_clk``, fast corner (ps)
-     - 401
+     - 348
    * - Worst hold slack, ``core_clk``, fast corner (ps)
-     - 19
+     - 16
    * - Worst setup slack, ``xgmii_rx_clk``, slow corner (ps)
-     - 2,167
+     - 2,179
    * - Worst hold slack, ``xgmii_rx_clk``, slow corner (ps)
      - 53
    * - Worst setup slack, ``xgmii_rx_clk``, fast corner (ps)
-     - 3,878
+     - 3,787
    * - Worst hold slack, ``xgmii_rx_clk``, fast corner (ps)
      - 18
+   * - Setup slack at the clock gate's latch, slow / fast corner (ps)
+     - 0 / 0, time borrowed
+   * - Setup slack through the latch to the gate, slow / fast corner (ps)
+     - 1,052 / 1,180
    * - Gray pointer bound slack, slow / fast corner (ps)
-     - 1,839 / 1,926
-   * - Time mark bound slack, slow / fast corner (ps)
-     - 274 / 1,166
+     - 1,835 / 1,925
+   * - FIFO storage bound slack, slow / fast corner (ps)
+     - 1,654 / 2,246
+   * - ``mark`` and ``mark_steps`` bound slack, slow / fast corner (ps)
+     - 155 / 1,105
+   * - ``steps`` bound slack, slow / fast corner (ps)
+     - 1,932 / 1,969
+   * - Hold buffers
+     - 416
    * - Router DRC violations
      - 0
    * - Unrouted nets
@@ -566,41 +627,51 @@ of the switch to a unit port that has 559 ps between the two budgets.
    * - Equivalence of the routed netlist
      - proved (exit 0)
    * - Run time of placement and routing (min)
-     - 4
+     - 1
 
-.. list-table:: Transmit MAC Merge, one port (``make pnr-kt_tx_mm``, commit 146e002)
+.. list-table:: Transmit MAC Merge, one port (``make pnr-kt_tx_mm``, commit 33b2d1d)
    :header-rows: 1
 
    * - Figure
      - Value
    * - Cells
-     - 44,726
+     - 49,841
    * - Macros
      - 0
    * - Area (um2)
-     - 5,981
+     - 6,528
    * - Utilization (%)
-     - 46.4
+     - 47.7
    * - Worst setup slack, ``core_clk``, slow corner (ps)
-     - 65
+     - 53
    * - Worst hold slack, ``core_clk``, slow corner (ps)
-     - 47
+     - 38
    * - Worst setup slack, ``core_clk``, fast corner (ps)
      - 300
    * - Worst hold slack, ``core_clk``, fast corner (ps)
-     - 14
-   * - Worst setup slack, ``xgmii_tx_clk``, slow corner (ps)
-     - 2,103
-   * - Worst hold slack, ``xgmii_tx_clk``, slow corner (ps)
-     - 14
-   * - Worst setup slack, ``xgmii_tx_clk``, fast corner (ps)
-     - 3,490
-   * - Worst hold slack, ``xgmii_tx_clk``, fast corner (ps)
      - 19
+   * - Worst setup slack, ``xgmii_tx_clk``, slow corner (ps)
+     - 2,108
+   * - Worst hold slack, ``xgmii_tx_clk``, slow corner (ps)
+     - 35
+   * - Worst setup slack, ``xgmii_tx_clk``, fast corner (ps)
+     - 3,558
+   * - Worst hold slack, ``xgmii_tx_clk``, fast corner (ps)
+     - 18
+   * - Setup slack at the clock gate's latch, slow / fast corner (ps)
+     - 0 / 0, time borrowed
+   * - Setup slack through the latch to the gate, slow / fast corner (ps)
+     - 910 / 1,120
    * - Gray pointer bound slack, slow / fast corner (ps)
-     - 1,785 / 1,905
-   * - Time mark bound slack, slow / fast corner (ps)
-     - 197 / 1,126
+     - 1,815 / 1,917
+   * - FIFO storage bound slack, slow / fast corner (ps)
+     - 2,450 / 2,623
+   * - ``mark`` and ``mark_steps`` bound slack, slow / fast corner (ps)
+     - 137 / 1,096
+   * - ``steps`` bound slack, slow / fast corner (ps)
+     - 1,933 / 1,969
+   * - Hold buffers
+     - 9,340
    * - Router DRC violations
      - 0
    * - Unrouted nets
@@ -608,7 +679,7 @@ of the switch to a unit port that has 559 ps between the two budgets.
    * - Equivalence of the routed netlist
      - proved (exit 0)
    * - Run time of placement and routing (min)
-     - 6
+     - 2
 
 .. list-table:: Port control, one port (``make pnr-kt_port_ctl``, commit 444a950)
    :header-rows: 1
@@ -1271,12 +1342,15 @@ What the figures leave out
 * In the blocks with many macros the ports are timed from the clock's arrival at one of
   their registers. This holds only where the top's tree reaches the neighbours at the
   same time, which no layout of the whole switch has yet shown.
-* The FIFO's read data comes from registers of the write domain. It is cut with the other
-  crossings, and only the pointer is bounded. The data are stable well before the pointer
-  that releases them is seen, but that margin is not checked.
-* The time mark's bound starts at the port of each MAC Merge layout. The time unit's own
-  part of the path is timed as a core output under the port budget, and the wire between
-  the units is not measured. The mark has about two XGMII cycles (12.8 ns) in all, so the
-  bound leaves a wide margin, but that margin is not checked.
+* The crossing bounds ignore the latency of the clock trees, so a difference between the
+  trees of the two domains is not counted. The pointers keep 778 ps of the core period
+  for it, and the FIFO storage one read period.
+* Paths into the other synchronizers (the FIFO's reset handshake, ``mark_toggle`` and the
+  status levels) are cut in the layouts, so their delay is not checked there.
+* The bounds of the time mark and the step counts start at the port of each MAC Merge
+  layout. The time unit's own part of these paths is timed as a core output under the
+  port budget, and the wire between the units is not measured. The mark has about two
+  XGMII cycles (12.8 ns) in all and the step count three core cycles (8.3 ns), so the
+  bounds leave wide margins, but these margins are not checked.
 * The router's DRC is the only rule check. The GDS is not merged, and no sign-off DRC or
   LVS is run.
