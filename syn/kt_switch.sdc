@@ -15,11 +15,6 @@ for {set port 0} {$port < $num_ports} {incr port} {
   lappend clock_groups -group xgmii_rx_clk_$port -group xgmii_tx_clk_$port
 }
 
-# Every domain is asynchronous to every other. Words cross only through the Gray-coded
-# FIFOs and levels only through two-flop synchronizers, so no path between domains
-# carries a timing requirement.
-set_clock_groups -asynchronous -name kt_domains {*}$clock_groups
-
 # CLOCK GATES
 # Every port stops the core clock of its MAC Merge halves, its verification and its
 # counters while it is parked, through kt_clock_gate (a latch open while the clock is low
@@ -34,6 +29,9 @@ set_clock_uncertainty -setup 30 [all_clocks]
 set_clock_uncertainty -hold 10 [all_clocks]
 
 # PORT DELAYS
+# Each reset input comes from a reset synchronizer outside the block on the clock of its
+# domain, so it takes the delays of the other inputs of that domain.
+
 # The XGMII pins meet a PCS on the same die, launched and captured by its own
 # registers on the same clock. The maximum leaves 4,400 ps of the 6,400 ps period
 # inside this block, and the minimum is the clock-to-output of the PCS register.
@@ -93,11 +91,60 @@ set_output_delay -min $core_out_min -clock core_clk $sched_outputs
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 set_load 4 [all_outputs]
 
-# EXCEPTIONS
-# Resets are synchronous and come from reset synchronizers outside the block, but
-# before placement their nets reach every register unbuffered, which no clock can
-# meet. Until the reset trees are built the reset inputs are left untimed, and the
-# layout sets KT_TIME_RESETS to time them like any other input.
-if {![info exists ::env(KT_TIME_RESETS)] || !$::env(KT_TIME_RESETS)} {
-  set_false_path -from [get_ports {core_rst_n xgmii_rx_rst_n* xgmii_tx_rst_n*}]
+# CLOCK CROSSINGS
+# Every path between two domains ends at one of two kinds of register. A bit into a
+# kt_sync (Gray pointers, the FIFO reset handshake, the time bus's toggle and Gray step
+# count, status levels) must settle within 2,000 ps, less than the 2,778 ps core period,
+# the faster clock of every pair, so that the far side takes it at its next edge as the
+# old or the new value. A Gray pointer or count needs that to move by one step at a time,
+# and the FIFO's reset handshake was modelled on it. Bundled data (a FIFO word in mem, the
+# mark and mark_steps of the time bus) is held while the Gray pointer step or mark toggle
+# that announces it passes a synchronizer, and is read two far edges at least after that
+# bit is first caught, so the same bound leaves more than a far period to spare. Hold
+# between unrelated clocks means nothing and is cut. No clock group or false path is set
+# between the domains, because either would override these bounds.
+set crossing_max 2000
+
+proc registers_named {clock patterns} {
+  set cells {}
+  foreach cell [all_registers -clock $clock -cells] {
+    set name [get_full_name $cell]
+    foreach pattern $patterns {
+      if {[string match $pattern $name]} {
+        lappend cells $cell
+        break
+      }
+    }
+  }
+  return $cells
+}
+
+set domains [list core_clk]
+for {set port 0} {$port < $num_ports} {incr port} {
+  lappend domains xgmii_rx_clk_$port xgmii_tx_clk_$port
+}
+
+foreach domain $domains {
+  set synchronizers($domain) [registers_named $domain {*sync?stage_q*}]
+  set bundled($domain) [registers_named $domain {*fifo?mem*}]
+}
+lappend bundled(core_clk) {*}[registers_named core_clk {u_time/u_clock?mark_q*
+  u_time/u_clock?mark_steps_q*}]
+
+foreach from $domains {
+  foreach to $domains {
+    if {$from eq $to} {
+      continue
+    }
+    if {[llength $synchronizers($to)] > 0} {
+      set_max_delay $crossing_max -ignore_clock_latency -from [get_clocks $from] \
+        -to $synchronizers($to)
+      set_false_path -hold -from [get_clocks $from] -to $synchronizers($to)
+    }
+    if {[llength $bundled($from)] > 0} {
+      set_max_delay $crossing_max -ignore_clock_latency -from $bundled($from) \
+        -to [get_clocks $to]
+      set_false_path -hold -from $bundled($from) -to [get_clocks $to]
+    }
+  }
 }
