@@ -85,3 +85,51 @@ report_checks -path_count 20 > $out/paths.txt
 report_estimate > $out/estimate.txt
 source [file dirname [info script]]/synth_units.tcl
 report_units $out/units.txt $units
+
+# CLOCK CROSSINGS
+# Registers of each clock that the crossing patterns of the constraints find, then every
+# endpoint of a path from one clock to the others with its slack and start.
+set channel [open $out/crossings.txt w]
+set clock_names {}
+foreach clock [all_clocks] {
+  lappend clock_names [get_name $clock]
+}
+foreach clock_name $clock_names {
+  array unset found
+  foreach kind {synchronizer fifo_word time_mark} {
+    set found($kind) 0
+  }
+  foreach cell [all_registers -clock $clock_name -cells] {
+    set name [get_full_name $cell]
+    if {[string match {*sync?stage_q*} $name]} {
+      incr found(synchronizer)
+    } elseif {[string match {*fifo?mem*} $name]} {
+      incr found(fifo_word)
+    } elseif {[string match {u_time/u_clock?mark_q*} $name] ||
+              [string match {u_time/u_clock?mark_steps_q*} $name]} {
+      incr found(time_mark)
+    }
+  }
+  puts $channel [format "registers %-16s synchronizer %6d fifo_word %6d time_mark %4d" \
+    $clock_name $found(synchronizer) $found(fifo_word) $found(time_mark)]
+}
+close $channel
+foreach from $clock_names {
+  set others [lsearch -all -inline -not -exact $clock_names $from]
+  set channel [open $out/crossings.txt a]
+  puts $channel "crossing $from"
+  close $channel
+  report_checks -from [get_clocks $from] -to [get_clocks $others] -path_count 100000 \
+    -format end >> $out/crossings.txt
+}
+
+# RESETS
+# The worst path from each reset input, timed like any other input.
+set channel [open $out/resets.txt w]
+close $channel
+foreach reset [env_or SYN_RESETS ""] {
+  set channel [open $out/resets.txt a]
+  puts $channel "reset $reset"
+  close $channel
+  report_checks -from [get_ports $reset] -path_count 1 -format end >> $out/resets.txt
+}

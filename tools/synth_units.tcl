@@ -29,6 +29,8 @@ proc report_units {file units} {
   array set worst_pin {}
   array set failing {}
   array set failing_names {}
+  array set timed {}
+  array set clock_worst {}
 
   # COUNTS
   foreach cell [get_cells -hierarchical *] {
@@ -49,9 +51,12 @@ proc report_units {file units} {
   foreach clock [all_clocks] {
     set clock_name [get_name $clock]
     lappend clocks $clock_name
+    set timed($clock_name) 0
     foreach pin [all_registers -clock $clock_name -data_pins] {
       set slack [get_property $pin slack_max]
       if {$slack < 1e29} {
+        incr timed($clock_name)
+        worse clock_worst $clock_name $slack
         set unit [unit_of [get_full_name $pin]]
         set key $unit,$clock_name
         if {[worse worst $key $slack]} {
@@ -93,6 +98,15 @@ proc report_units {file units} {
       }
     }
   }
+
+  # Registers that each clock times, so that a clock that reaches none shows.
+  set channel [open [file dirname $file]/clocks.txt w]
+  foreach clock_name $clocks {
+    set value [expr {[info exists clock_worst($clock_name)] ? \
+      [format %.0f $clock_worst($clock_name)] : "-"}]
+    puts $channel [format "%-16s %8d %9s" $clock_name $timed($clock_name) $value]
+  }
+  close $channel
 
   # TABLE
   # Clocks of one kind are reported as one column, the worst of all ports.
