@@ -128,8 +128,8 @@ foreach domain $domains {
   set synchronizers($domain) [registers_named $domain {*sync?stage_q*}]
   set bundled($domain) [registers_named $domain {*fifo?mem*}]
 }
-lappend bundled(core_clk) {*}[registers_named core_clk {u_time/u_clock?mark_q*
-  u_time/u_clock?mark_steps_q*}]
+lappend bundled(core_clk) {*}[registers_named core_clk {u_time?u_clock?mark_q*
+  u_time?u_clock?mark_steps_q*}]
 
 foreach from $domains {
   foreach to $domains {
