@@ -105,8 +105,8 @@ foreach clock_name $clock_names {
       incr found(synchronizer)
     } elseif {[string match {*fifo?mem*} $name]} {
       incr found(fifo_word)
-    } elseif {[string match {u_time/u_clock?mark_q*} $name] ||
-              [string match {u_time/u_clock?mark_steps_q*} $name]} {
+    } elseif {[string match {u_time?u_clock?mark_q*} $name] ||
+              [string match {u_time?u_clock?mark_steps_q*} $name]} {
       incr found(time_mark)
     }
   }
