@@ -9,6 +9,12 @@ is kept as a level of its own so that its cells and slack can be reported, but i
 in place with the timing of the whole design. The synthesis script and the make include
 are in ``tools/`` (see its README). The netlist and reports go to ``build/syn/``.
 
+The target passes only if every endpoint meets its clock or bound at the slow corner, no
+clock is called missed, every clock times registers, every constraint was applied and
+every report is there and read. It then prints each unit's margin against the 150 ps that
+we keep for layout (see Results). A unit under that margin does not fail the target, and
+we list it as a known issue.
+
 RAM mapping
 -----------
 
@@ -158,11 +164,9 @@ Times are in ps and loads in fF.
      - ``xgmii_tx_clk[p]``
      - 6,400 ps (156.25 MHz)
 
-The clocks are found from the ports, so the file serves every port count. All clocks are
-in asynchronous groups of their own, because words cross only through ``kt_async_fifo``
-and levels only through ``kt_sync``. A setup uncertainty of 30 ps and a hold uncertainty of
-10 ps stand for source jitter. Skew before clock tree synthesis is left to the estimate of
-synthesis.
+The clocks are found from the ports, so the file serves every port count. A setup
+uncertainty of 30 ps and a hold uncertainty of 10 ps stand for source jitter. Skew before
+clock tree synthesis is left to the estimate of synthesis.
 
 .. list-table:: Port delays
    :header-rows: 1
@@ -197,17 +201,91 @@ gets 30% of the period, so a path that runs straight from an input to an output 
 that follows a valid) still has 40% of the period inside the block. Inputs are driven by
 ``BUFx2_ASAP7_75t_R`` and outputs carry 4 fF.
 
-There is one exception. Before placement the reset inputs (``core_rst_n``,
-``xgmii_rx_rst_n``, ``xgmii_tx_rst_n``) are false paths. The resets are synchronous and come
-from synchronizers outside the block, but until the layout builds their trees each one is
-a single unbuffered net to every register of its domain, which no clock can meet. The
-layout sets the environment variable ``KT_TIME_RESETS`` to 1 and then times them with the
-input delays above, like any other input.
+The reset inputs (``core_rst_n``, ``xgmii_rx_rst_n``, ``xgmii_tx_rst_n``) are synchronous and
+come from reset synchronizers outside the block, each on the clock of its domain. They take
+the input delays of their domain in the table above and have no exception. Synthesis
+builds a buffer tree for each reset net, as for any data net of high fan-out, so ``make
+synth`` times every reset path through that tree. The layout times them again after
+placement with its own trees. The switch's constraints do not read ``KT_TIME_RESETS``, which
+only the layout's constraints use.
+
+Clock crossings
+~~~~~~~~~~~~~~~
+
+The 13 clocks are not put in clock groups, and no path between two of them is a false
+path, because either would override the bounds below. Every path between two domains ends
+at one of two kinds of register, and each kind has a maximum delay of 2,000 ps from the
+launching edge, with the clock latencies left out and no hold check:
+
+* The first flop of a ``kt_sync``, from any register or input of another clock. These are
+  the Gray pointers (``wr_gray_q``, ``rd_gray_q``) and the reset handshake (``*_req_q``,
+  ``*_hold_q``, ``*_ack_q``, ``rd_up_q``) of every ``kt_async_fifo``, the time bus's
+  ``mark_toggle`` and Gray step count ``steps``, and the status levels (local time lock,
+  link faults, heartbeat, the underrun toggle and the receive enable). A bit must settle before the next edge of the
+  far clock, so that the far side takes it at that edge as its old or its new value. A Gray
+  pointer or count moves by one step only if its bits do so, and the FIFO's reset model
+  (``doc/fifo_reset_model.rst``) rests on it. 2,000 ps is less than the 2,778 ps core
+  period, the faster clock of every pair.
+* Every path that starts at a FIFO word (``mem`` of ``kt_async_fifo``) or at the time unit's
+  ``mark_q`` and ``mark_steps_q``. This is bundled data. A word is written at the edge that
+  steps the write pointer and is read only after that step has passed the read side's
+  synchronizer, and the mark is held for 69 core cycles and read only after its toggle has
+  passed one. Either is read two far edges at least after its synchronizer first catches
+  the announcing bit, so the bound of 2,000 ps leaves more than a far period to spare.
+
+Hold between unrelated clocks means nothing, so it is cut on these paths. Synthesis does
+not time hold in any case. The patterns match register names, and ``make synth`` writes
+the registers that each finds and every endpoint of a path between two clocks to
+``crossings.txt``. At six ports they find:
+
+.. list-table:: Registers found by the crossing patterns at six ports
+   :header-rows: 1
+
+   * - Pattern
+     - Clock
+     - Registers
+     - From the RTL
+   * - ``*sync?stage_q*``
+     - ``core_clk``
+     - 360
+     - 60 a port: the read sides of the receive and stamp FIFOs (16 and 14), the write
+       side of the transmit word FIFO (16), the receive status (8), the transmit lock (2)
+       and underrun (4)
+   * - ``*sync?stage_q*``
+     - each ``xgmii_rx_clk_<p>``
+     - 30
+     - the receive FIFO's write side (18), the enable (2), the mark toggle (2) and the step
+       count (8)
+   * - ``*sync?stage_q*``
+     - each ``xgmii_tx_clk_<p>``
+     - 42
+     - the word FIFO's read side (14), the stamp FIFO's write side (16), the remote fault
+       (2), the mark toggle (2) and the step count (8)
+   * - ``*fifo?mem*``
+     - ``core_clk``
+     - 3,504
+     - the transmit word FIFOs, 8 words of 73 bits a port
+   * - ``*fifo?mem*``
+     - each ``xgmii_rx_clk_<p>``
+     - 2,176
+     - the receive FIFO, 16 words of 136 bits
+   * - ``*fifo?mem*``
+     - each ``xgmii_tx_clk_<p>``
+     - 512
+     - the stamp FIFO, 8 words of 64 bits
+   * - ``u_time?u_clock?mark_q*``, ``u_time?u_clock?mark_steps_q*``
+     - ``core_clk``
+     - 114
+     - the mark (110 bits) and its step count (4)
+
+Each count in the netlist is the one that the RTL gives, with both stages of every
+synchronizer. The bound of the
+synchronizers takes effect at the first stage only, the one that the far clock reaches.
 
 Results
 -------
 
-``make synth`` builds the whole switch in 4 to 6 minutes on 8 threads. The unit figures
+``make synth`` builds the whole switch in 6 to 7 minutes on 4 threads. The unit figures
 below come from one run of ``make BUILD=build/relayout synth`` with ``SYNTH_THREADS=4`` on
 commit 67a10b4, with the time unit and the runt filters in place. It took 8 minutes on a
 shared machine (474 s of CPU) and peaked at 4.0 GB, well inside a machine of 8 cores and
@@ -218,7 +296,8 @@ any repair in layout. Buffer trees for nets to more than four register or macro 
 built in synthesis, so a wide net such as a macro address is timed buffered. The
 synthesis estimate of the layout, which adds wire lengths and a clock tree of about 290 ps
 but gives one figure for the whole design, can disagree with the per-endpoint view by
-about 200 ps, and we take the per-endpoint slack as the figure to meet. Because layout adds
+about 200 ps. We take the per-endpoint slack as the figure of each unit, and ``make synth``
+also fails where the estimate calls a clock missed. Because layout adds
 wire and clock tree delay that this view leaves out, every endpoint must keep at least
 150 ps here.
 
@@ -654,6 +733,160 @@ in this run, although the scheduler kept 172 ps in the run of its own pass. As t
 above show, these two units move by more than that between runs while their RTL is
 unchanged.
 
+Whole switch with the stream path
+---------------------------------
+
+One run of ``make BUILD=build SYNTH_THREADS=4 synth`` on commit bcb948c gives the switch
+with the release-3 stream path, the clock gates, the crossing bounds and the resets timed.
+It took 5 minutes 52 seconds under ``nice`` on a shared machine (552 s of CPU) and peaked
+at 5.0 GiB. The switch has 1,504,973 cells, 320,832 flops and 668 macros, with an area of
+760,107 um2. The target fails. 834 endpoints miss, with a worst slack of -413 ps and a total
+negative slack of -152,942 ps.
+
+.. list-table:: Default build at the slow corner (``make BUILD=build synth``, commit bcb948c)
+   :header-rows: 1
+
+   * - Instance
+     - Copies
+     - Cells
+     - Flops
+     - Macros
+     - Worst slack ``core_clk`` (ps)
+     - Worst slack XGMII clocks (ps)
+     - Endpoints that miss
+   * - ``u_rx_mm``
+     - 6
+     - 147,395
+     - 30,228
+     - 0
+     - -82
+     - -20 (receive)
+     - 93
+   * - ``u_tx_mm``
+     - 6
+     - 231,184
+     - 54,714
+     - 0
+     - 89
+     - -13 (transmit)
+     - 4
+   * - ``u_port_ctl``
+     - 6
+     - 49,367
+     - 9,852
+     - 0
+     - 422
+     -
+     - 0
+   * - ``u_express_filter``, ``u_pmac_filter``
+     - 6 each
+     - 14,280 each
+     - 14,280 each
+     - 0
+     - 1,340 and 1,316
+     -
+     - 0
+   * - ``u_classifier``
+     - 1
+     - 127,341
+     - 27,183
+     - 104
+     - -305
+     -
+     - 612
+   * - ``u_fdb``
+     - 1
+     - 103,362
+     - 22,751
+     - 16
+     - 365
+     -
+     - 0
+   * - ``u_bm``
+     - 1
+     - 495,626
+     - 108,973
+     - 520
+     - 311
+     -
+     - 0
+   * - ``u_egress_sched``
+     - 1
+     - 212,406
+     - 30,998
+     - 28
+     - -413
+     -
+     - 125
+   * - ``u_host``
+     - 1
+     - 19,276
+     - 4,789
+     - 0
+     - 367
+     -
+     - 0
+   * - ``u_time``
+     - 1
+     - 13,409
+     - 3,452
+     - 0
+     - 236
+     -
+     - 0
+   * - top level
+     - 1
+     - 77,047
+     - 0
+     - 0
+     - 444
+     - 4,243 (transmit)
+     - 0
+
+The table names instances, as the unit report does, and the runt filters
+(``u_express_filter``, ``u_pmac_filter``) have rows of their own. These paths miss:
+
+* ``u_egress_sched``, 125 endpoints: the gate list lookahead, from ``guard_active_q``,
+  ``window_start_q`` and ``next_window_q`` to ``hold_time_q`` and ``next_hold_time_q``
+  (-413 ps).
+* ``u_classifier``, 612 endpoints: the stream end pipeline, from ``meter_time`` to the
+  stream ages (``age``, -305 ps) and through the meter's products (``s6``, ``s7``,
+  ``u_committed_product``, ``u_excess_product``, -287 ps).
+* ``u_rx_mm``, 92 endpoints on ports 1, 3 and 5: from ``core_rst_n`` through the read side
+  of the receive FIFO (``rd_active`` and ``rd_valid`` of ``kt_async_fifo``) and the reader to
+  ``reader.token_q`` and ``stamp_token_q`` (-82 ps). The reset arrives 830 ps after the edge
+  and crosses its buffer tree before it reaches the FIFO.
+* The local times, 5 endpoints: the time mark's bound of 2,000 ps into ``distance_error_q``
+  and ``reload_time_q`` (-20 ps on receive port 5, -13, -10, -5 ps on transmit port 5 and
+  -3 ps on transmit port 2). Both registers take a sum of the mark (``mark_low`` less the
+  last mark and the nominal distance, and the mark plus the reload delay), and the bound
+  counts from the mark register in the time unit, across the die.
+
+The core side of the transmit MAC Merge keeps 89 ps, under the 150 ps margin, and the time
+unit keeps 236 ps. The estimate of the layout calls the core clock missed
+by 184 ps on the path from ``xgmii_tx_rst_n[0]`` to the first flop of ``wr_up_sync`` in the
+stamp FIFO. The estimate keeps one required time per pin and takes that of the crossing
+bound, 2,000 ps, for the reset too, which arrives 2,000 ps after the edge. The timing of the
+endpoint holds the reset to its own clock, and every path from ``xgmii_tx_rst_n`` keeps
+1,480 ps or more. The target fails on the estimate as on the endpoints.
+
+The reset inputs are timed in this run with the delays of the constraints. Apart from the
+receive FIFO paths above, ``core_rst_n`` meets, and the worst paths from
+``xgmii_rx_rst_n`` and ``xgmii_tx_rst_n`` keep 2,553 ps and 1,480 ps.
+
+Every path between two clocks in the run is one of the crossings that the constraints
+bound: 5,433 endpoints, of which 390 are first synchronizer flops, 1,827 are reached from
+FIFO words and 3,216 from the mark. Each receive clock sends 163 endpoints to the core
+clock and each transmit clock 81, the core clock sends 283 to each receive clock and 378
+or 379 to each transmit clock, and no path runs between two XGMII clocks. A path between
+two clocks that no bound covered would be timed between the nearest edges of the two
+clocks, a few ps apart, and would show as a miss of nearly its whole delay. There is none.
+The synchronizer inputs keep 1,762 ps or more, the FIFO words 430 ps (transmit word FIFO)
+and 567 ps (receive and stamp FIFOs), and the paths from the mark -20 ps, as listed above.
+The constraints, read again onto the written netlist in a timing run of their own outside
+``make synth`` (which names its levels with dots), give the same 834 failing endpoints with
+the same slacks. They were not read into the layout's timing tool on this netlist.
+
 Open paths
 ----------
 
@@ -828,6 +1061,5 @@ What the figures leave out
   typical macro timing (218 ps clock to output, 50 ps setup) beside slow-corner cells.
 * Hold is not timed in synthesis. The minimum delays of the constraints take effect in
   layout.
-* The asynchronous clock groups leave the skew between the bits of a Gray pointer and of
-  the time mark unbounded here. The layout's constraints bound both (see the layout note).
-* Reset inputs are untimed until the layout builds their trees.
+* The crossing bounds count from the launching edge with ideal clocks. The skew between
+  the trees of two domains is left to layout.

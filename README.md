@@ -128,8 +128,8 @@ design review with its cases in `doc/design_review.rst`.
 | Cover points of the test plan | every point hit | 115 of 115 | `make coverage` |
 | FRER result after E0, 8 ports of 64-octet frames with aligned ends and two recovery updates each | 20 cycles | 20 cycles worst, 27 cycles after the end event (budget 54), no end lost, every result and counter equal to the model | `make test-frer` (line_rate) |
 | Protocol models | no error | MAC Merge 76,263 and 62,399 states, FIFO reset handshake 418,947 states, FRER recovery pipeline 10,350,131 states, no error | `make model` (outside CI) |
-| Core clock at the slow corner, full size, before layout | 2,778 ps, 150 ps kept for layout | met, worst 130 ps, no endpoint misses. The host, time unit and receive MAC Merge keep 306, 473 and 441 ps after their timing pass. The buffer manager (131 ps) and the egress scheduler (130 ps) keep less than the 150 ps (known issue) | `make synth` (outside CI, commit 85da3e0) |
-| Cells, flops and macros, full size | | 1,254,123 cells, 267,646 flops, 560 macros | `make synth` (outside CI, commit 85da3e0) |
+| Core clock at the slow corner, full size, before layout | 2,778 ps, 150 ps kept for layout | missed, `make synth` fails: worst -413 ps, 834 endpoints miss, in the scheduler's gate list lookahead (-413 ps), the stream end pipeline (-305 ps), the receive MAC Merge from `core_rst_n` through the receive FIFO (-82 ps) and the time mark's 2,000 ps crossing bound into the local times (-20 ps). The estimate also calls the clock missed by 184 ps on a reset path (known issues) | `make synth` (outside CI, commit bcb948c) |
+| Cells, flops and macros, full size | | 1,504,973 cells, 320,832 flops, 668 macros | `make synth` (outside CI, commit bcb948c) |
 | Layout, unit by unit, both corners, equivalence of the routed netlist | no miss | 23 of 24 layouts met and proved, the scheduler, the egress block, the meta RAM, the allocator (its free list banks proved apart) and the cell RAM's data bank and link RAM among them. The whole cell RAM misses (known issue) | `make pnr` (outside CI) |
 | Gate-level reset from X, and a top-level test on the netlist (release-2 RTL, commit 1e9288c) | every control output known, test passes | reset passes over 8 start seeds of the 96 FIFO handshake flops (2 ports, pps and the gate and HOLD outputs checked too), smoke (2 ports) and express latency (3 ports, worst 321.4 ns) pass | `make gls` (outside CI) |
 
@@ -181,7 +181,7 @@ leaves 13 cycles after its record wins the classifier's arbiter (10 before), and
 and 2's tests pass with it. `kt_frer` and the transmit side's R-TAG edit are built and pass
 their unit testbenches, but neither the recovery unit nor the edit is connected to the
 verdict, so duplicate elimination, release 3's FRER target, is not yet measured. The
-release-3 logic has not been synthesized at full size or laid out (known issues).
+release-3 logic misses the core clock at full size and has not been laid out (known issues).
 
 ## Tests
 
@@ -256,9 +256,9 @@ found by a test, a proof or a reading of the design.
 - By reasoning, a `kt_frer` result can come 21 cycles after E0, one more than its budget,
   when more than eight two-slot ends are taken back to back (`doc/frer.rst`). The 8-port
   test measures 20.
-- The release-3 logic has not been synthesized at full size (`make synth`) or laid out.
-  Synthesis of single units at 360 MHz (`make pnr-synth-<unit>`, outside CI, slack by the
-  layout estimate) gives 214 ps for the cell writer with its verdict slots and 510 ps for
+- The release-3 logic has not been laid out, and at full size it misses the core clock
+  (see the timing before layout below). Synthesis of single units at 360 MHz
+  (`make pnr-synth-<unit>`, outside CI, slack by the layout estimate) gives 214 ps for the cell writer with its verdict slots and 510 ps for
   the enqueue engine after their timing pass (15 and 54 ps before, `doc/synthesis.rst`),
   410 ps for the stream table, 48 ps for the transmit MAC Merge with the realigner, 27 ps
   for `kt_frer` (S2 counter merge) and 8 ps for the stream end pipeline (-9 ps before
@@ -304,7 +304,7 @@ found by a test, a proof or a reading of the design.
   gate list runs on the schedule whatever the enable (`doc/power.rst`, Clock gates). The
   local times, the PTP clock, the host's and the schedule clock's copies of the time still
   toggle in every cycle at light load. The layouts and the gate-level checks have not been
-  run again with the clock gates, and the synthesis figures predate them.
+  run again with the clock gates.
 - Commit at start: the queue proofs cover picks, refusals and pops at start (bounded,
   depths 22 and 14), and the reference counts with count-only and tentative reads and one
   stream reader with starts, refusals, link drops and held cells are proved in full
@@ -365,12 +365,20 @@ found by a test, a proof or a reading of the design.
   layout of the whole switch balances it (258 to 347 ps in the egress block). Their trees
   are held within 100 ps of skew. Without that balance their inputs would need hold
   buffers for the whole latency, as in their earlier layouts.
-- Timing at 360 MHz, slow corner, before layout (`make synth`, `doc/synthesis.rst`): on the
-  merged RTL of commit 85da3e0 every unit meets, but the buffer manager (131 ps) and the
-  egress scheduler (130 ps) keep less than the 150 ps that we hold back for layout. The
-  scheduler kept 172 ps in the run of its own pass, and both units moved by up to about
-  200 ps between runs in which their RTL did not change. The host, time unit and receive
-  MAC Merge keep 306, 473 and 441 ps.
+- Timing at 360 MHz, slow corner, before layout (`make synth`, `doc/synthesis.rst`): on
+  commit bcb948c, with the release-3 logic, the clock crossings bounded and the resets
+  timed, 834 endpoints miss the core clock and the target fails. The scheduler's gate list
+  lookahead misses by up to 413 ps at 125 endpoints (`guard_active_q` to `hold_time_q`),
+  the stream end pipeline by up to 305 ps at 612 (`meter_time` to the stream ages and the
+  meter's products), and the receive MAC Merge by up to 82 ps at 92 on ports 1, 3 and 5,
+  from `core_rst_n` through the receive FIFO's read valid to the reader's `token_q` and
+  `stamp_token_q`. The local times miss the time mark's 2,000 ps crossing bound at 5
+  endpoints by up to 20 ps (`mark_q` to `distance_error_q` and `reload_time_q`). The core
+  side of the transmit MAC Merge keeps 89 ps, less than the 150 ps held back for layout.
+  The layout estimate also calls the core clock missed by 184 ps on the path from
+  `xgmii_tx_rst_n` to the first flop of a synchronizer, because it holds each pin to one
+  required time and takes the crossing bound for the reset, which the timing of the
+  endpoint meets with 1,480 ps or more. The target fails on that too.
 - CI's processor time is above its aim again after the release-3 work. `.ci/run` in a clean
   clone with an empty HOME took 30.8 minutes and 215 CPU-minutes on eight cores with the
   stream path, `kt_frer`, the transmit edit and the clock gates (commit 968e01b, every
