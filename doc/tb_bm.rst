@@ -40,7 +40,11 @@ The testbench plays the receive MAC Merge, the classifier, the transmit side and
 * A sink per stream holds at most ``TX_CELL_CREDITS`` cells and returns one ``credit``
   per cell and one ``done`` per started frame. It can take cells at random, at line rate
   (a cell of n octets leaves after n octet times, 24 more after a frame's last cell) or not
-  at all, which holds the credits. Only cells of a started frame leave.
+  at all, which holds the credits. Only cells of a started frame leave. A test can make a
+  line-rate sink fail when the wire has sent a cell of a started frame and the frame's next
+  cell is not held one cycle later, which is an underrun on the wire.
+* A test can also hold a sink's start, so that its frame stays tentative with up to
+  ``TX_CELL_CREDITS`` cells fetched.
 * The sink decides on each frame as the transmit MAC Merge does. Once the frame's first two
   cells (or all of a shorter frame) are held and no cell of an earlier frame is left, it
   waits a random number of cycles (up to 6 by default) and gives ``start``, or ``refuse``
@@ -268,6 +272,14 @@ take about a minute on eight cores, builds included.
      - The same with one stream per port (eMAC on even ports, pMAC on odd ones) and the
        CPU stream, the most that the transmit MAC Merge units can start at once. Seed 1
        gives 17 cycles at six ports (CPU 18) and 19 at eight (CPU 20).
+   * - ``urgent_multicast``
+     - 6 ports, 4,096 cells, 8 ports, 4,096 cells
+     - Three multicast pMAC frames of 600 to 728 octets for port 2 and the CPU, the first
+       fetched four cells deep while its sink holds the start. Every other port gets two
+       express frames and one pMAC frame of 1,500 octets per multicast frame and then goes
+       down, so that its streams drain and the express ones request a read in every cycle.
+       The multicast frames then start on a line-rate sink that fails if it runs dry inside
+       a frame. Every multicast frame is delivered and every frame for a down port drained.
 
    * - ``end_events``
      - 6 ports, 4,096 cells

@@ -979,6 +979,76 @@ task automatic test_start_loop(int per_stream);
   finish_test();
 endtask
 
+// A multicast pMAC frame starts while the express streams of every other port drain their
+// queues after a link drop, so that express reads are requested in every cycle. The
+// frame's count-only reads and the data reads behind them must reach the line-rate sink
+// before the wire needs them.
+task automatic test_urgent_multicast(int frames_per_port);
+  logic [NUM_CLASSES-1:0] modes[MAX_PORTS];
+  port_mask_t down;
+  int victim;
+  int victim_stream;
+  int starts;
+  for (int port = 0; port < MAX_PORTS; port++) modes[port] = 8'h7F;
+  apply_marking(modes);
+  sink_start_delay = 0;
+  sink_refuse_percent = 0;
+  allow_abort = 1'b1;
+  victim = (NUM_PORTS > 2) ? 2 : 1;
+  victim_stream = 2 * victim + 1;
+  down = ALL_PORTS & ~(port_mask_t'(1) << victim) & ~(port_mask_t'(1) << NUM_PORTS);
+  for (int stream = 0; stream < NUM_CTX; stream++) begin
+    sink_mode[stream] = SINK_STALL;
+    sink_hold_start[stream] = (stream != CPU_CTX);
+  end
+  sink_mode[CPU_CTX] = SINK_RANDOM;
+  sink_percent[CPU_CTX] = 100;
+
+  // express and pMAC backlog for the ports that go down, then the multicast frames
+  for (int index = 0; index < frames_per_port; index++)
+  for (int port = 0; port < NUM_PORTS; port++) begin
+    if (!down[port]) continue;
+    void'(add_frame(2 * victim, 1500, port_mask_t'(1) << port, 7, 0, 2));
+    void'(add_frame(2 * victim, 1500, port_mask_t'(1) << port, 7, 0, 2));
+    void'(add_frame(CPU_CTX, 1500, port_mask_t'(1) << port, 0, 0, 2));
+  end
+  for (int index = 0; index < frames_per_port; index++)
+    void'(add_frame(2 * victim + 1, 600 + 64 * index,
+                    (port_mask_t'(1) << victim) | (port_mask_t'(1) << NUM_PORTS), 0, 0, 2));
+  wait_drivers();
+  cycles(400);
+  if (tentative_cells[victim_stream] < 2) fail("multicast frame not fetched before the drain");
+
+  // drains request a read in every cycle, then the multicast frame starts on the wire
+  for (int port = 0; port < NUM_PORTS; port++) if (down[port]) port_up[port] <= 1'b0;
+  cycles(40);
+  starts = sink_starts[victim_stream];
+  sink_check_underrun = 1'b1;
+  sink_next_ps[victim_stream] = cycle * CLOCK_PS;
+  sink_mode[victim_stream] = SINK_LINE;
+  sink_hold_start[victim_stream] = 1'b0;
+  cycles(3000);
+
+  // every frame for a port that went down was drained from its first cell
+  foreach (frames[index]) begin
+    frame_c frame;
+    frame = frames[index];
+    for (int port = 0; port < NUM_PORTS; port++)
+    if (down[port] && frame.admitted[port] && !frame.seen_first[port]) begin
+      frame.admitted[port] = 1'b0;
+      expect_drain[port]++;
+    end
+  end
+  for (int port = 0; port < NUM_PORTS; port++) port_up[port] <= 1'b1;
+  finish_test();
+  sink_check_underrun = 1'b0;
+  $display("multicast frames started on stream %0d: %0d, underruns %0d",
+           victim_stream, sink_starts[victim_stream] - starts, sink_underruns[victim_stream]);
+  if (sink_starts[victim_stream] - starts != frames_per_port)
+    fail($sformatf("%0d of %0d multicast frames started", sink_starts[victim_stream] - starts,
+                   frames_per_port));
+endtask
+
 // LOAD CASES
 // Every port receives one context at line rate and sends to the next port, whose sinks take
 // cells at line rate and refuse half the frames (each up to three times), so refused frames

@@ -683,6 +683,10 @@ module kt_bm_tb_top #(
   longint loop_prev_start[NUM_CTX];
   bit loop_backlog[NUM_CTX];
   bit sink_align[NUM_CTX];  // these streams start their frames together
+  bit sink_hold_start[NUM_CTX];  // a ready frame waits and stays tentative
+  bit sink_check_underrun = 1'b0;  // a line-rate sink fails if it runs dry inside a frame
+  bit sink_wire_open[NUM_CTX];  // a started frame has cells on the wire and more to come
+  int sink_underruns[NUM_CTX];
   longint loop_worst[NUM_CTX];
   int order_ctx[int];  // last ctx_seq delivered per context, port and class
   longint order_port[int];  // latest completion delivered per ingress port, port and class
@@ -698,6 +702,9 @@ module kt_bm_tb_top #(
       tentative_refusing[stream] = 1'b0;
       loop_prev_start[stream] = -1;
       sink_align[stream] = 1'b0;
+      sink_hold_start[stream] = 1'b0;
+      sink_wire_open[stream] = 1'b0;
+      sink_underruns[stream] = 0;
       sink_refusals[stream] = 0;
       sink_credits_owed[stream] = 0;
       sink_dones_owed[stream] = 0;
@@ -854,6 +861,7 @@ module kt_bm_tb_top #(
           if (sink_next_ps[stream] + CLOCK_PS < now_ps) sink_next_ps[stream] = now_ps;
           sink_next_ps[stream] += held_bytes[stream].pop_front() * OCTET_PS;
           sink_credits_owed[stream]++;
+          sink_wire_open[stream] = !last;
           if (last) begin
             sink_dones_owed[stream]++;
             sink_frames_open[stream]--;
@@ -867,6 +875,15 @@ module kt_bm_tb_top #(
             end
           end
         end
+      end
+
+      // the wire needs the next cell of its frame, and none is held
+      if (sink_check_underrun && sink_mode[stream] == SINK_LINE && sink_wire_open[stream] &&
+          now_ps > sink_next_ps[stream] + CLOCK_PS &&
+          (held_last[stream].size() == 0 || !held_started[stream][0])) begin
+        sink_underruns[stream]++;
+        sink_wire_open[stream] = 1'b0;
+        fail($sformatf("stream %0d ran dry inside frame %0d", stream, sink_id[stream]));
       end
 
       // cell arrives
@@ -901,6 +918,7 @@ module kt_bm_tb_top #(
           held_bytes[stream].delete();
           held_started[stream].delete();
           sink_busy[stream] = 1'b0;
+          sink_wire_open[stream] = 1'b0;
           if (refusal_end || !tentative_refusing[stream]) begin
             tentative_valid[stream] = 1'b0;
             tentative_refusing[stream] = 1'b0;
@@ -1023,6 +1041,8 @@ module kt_bm_tb_top #(
         early = !ready && sink_refuse_percent > 0 && $urandom_range(99) < 5;
         if (ready && tentative_wait[stream] > 0) begin
           tentative_wait[stream]--;
+        end else if (ready && sink_hold_start[stream]) begin
+          // held by the test
         end else if (ready && sink_align[stream] && !align_go) begin
           // wait for the other aligned streams
         end else if (ready || early) begin
@@ -1608,6 +1628,7 @@ module kt_bm_tb_top #(
       "refuse_random": test_refuse_random(60);
       "refuse_link_down": test_refuse_link_down(8);
       "start_loop": test_start_loop(40);
+      "urgent_multicast": test_urgent_multicast(3);
       "refuse_line_rate": test_refuse_line_rate(150);
       "start_aligned": test_start_aligned(30, 1'b1);
       "start_aligned_ports": test_start_aligned(30, 1'b0);

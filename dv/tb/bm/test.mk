@@ -14,8 +14,9 @@ BM_TESTS_p6_c16384 := random error_storm broadcast_storm multicast_link_down \
 BM_TESTS_p6_c4096 := random drop_reasons start_inside_frame same_cycle short_and_refused \
 	truncation_reserve thresholds marking_change priority_hold refuse_random refuse_link_down \
 	refuse_line_rate start_loop start_aligned start_aligned_ports end_events verdict_hold \
-	verdict_drop verdict_refused verdict_reset verdict_early
-BM_TESTS_p8_c4096 := line_rate_69 pending_fifo_full start_aligned start_aligned_ports rv3_2
+	verdict_drop verdict_refused verdict_reset verdict_early urgent_multicast
+BM_TESTS_p8_c4096 := line_rate_69 pending_fifo_full start_aligned start_aligned_ports rv3_2 \
+	urgent_multicast
 BM_TESTS_p2_c12288 := random reset refuse_random
 # Tests that pass only by stopping on the named assertion, and on no other
 BM_STOP_TESTS_p6_c4096 := start_inside_frame_flagged
