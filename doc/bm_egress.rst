@@ -152,10 +152,10 @@ confirmed:
 * The cells in the list are counted in read order. A cell of a frame with fan-out 1 is
   freed and released in a cycle when no counted read is in P2, so that the free and
   release outputs are idle. When none of P0 to P2 holds a read that leaves such a gap, the
-  arbiter grants nothing for one cycle to make one. A cell of a larger fan-out takes a
-  count-only read through the arbiter, which reads no RAM of ``kt_bm`` and returns no link,
-  and the reference count logic handles it as any read. These reads go before the
-  stream's data reads.
+  arbiter grants only an urgent read for one cycle to make one. A cell of a larger fan-out
+  takes a count-only read through the arbiter, which reads no RAM of ``kt_bm`` and returns
+  no link, and the reference count logic handles it as any read. These reads go before the
+  stream's data reads and are urgent.
 * Later reads of the frame are counted and freed as usual.
 
 The next tentative frame reads only once the list is empty.
@@ -200,11 +200,20 @@ read at issue and gets one back with each ``credit`` pulse of the sink.
 Read arbiter and pipeline
 -------------------------
 
-The arbiter grants one of the requesting streams per cycle into a register, except in a
-cycle held for a free of a held cell. Express streams
-(even numbers below the CPU stream) win over the others. Within each group the grant goes
-round robin from the stream after the last one granted in that group. A stream granted in
-one cycle is masked in the next, because its request does not yet show the read.
+The arbiter grants one of the requesting streams per cycle into a register. It serves three
+classes in this order:
+
+* urgent reads of the port streams,
+* express streams (even numbers below the CPU stream),
+* the others.
+
+Within each class the grant goes round robin from the stream after the last one granted in
+that class. A read is urgent when the stream's frame has started and the read is either a
+count-only read of a held cell or a data read while at most two cells are not credited back
+(``TX_CELL_CREDITS`` less the stream's credits, reads in flight included). The CPU stream
+is never urgent, because it has no wire. In a cycle held for a free of a held cell only an
+urgent read is granted. A stream granted in one cycle is masked in the next, because its
+request does not yet show the read.
 
 In the cycle of arbitration the arbiter gives the data bank of the read it grants as a
 one-hot word (``rd_bank_next``), zero for a links-only or count-only read. ``kt_bm``
@@ -244,8 +253,96 @@ Latency
 
 A pick that reaches an idle reader with credit, and wins the arbiter at once, shows its
 first cell at the stream six cycles after ``deq_valid`` (16.7 ns at 360 MHz). With the two
-cycles from ``stream_want`` to ``deq_valid`` in the scheduler that is eight cycles. An
-express stream waits in the arbiter for at most the other express streams, one cycle each.
+cycles from ``stream_want`` to ``deq_valid`` in the scheduler that is eight cycles. A read
+reaches the stream five cycles after its arbitration.
+
+Started frames
+~~~~~~~~~~~~~~
+
+The transmit MAC Merge cannot cut an express frame, a pMAC frame sent with SMD-E while
+preemption is not active, or the last part of an SMD-S frame, so such a frame underruns if
+a cell comes late. The urgent class bounds the wait of its reads whatever the express load.
+
+Urgent reads are served round robin, so while a stream's urgent request is open every other
+urgent stream is granted at most once. Without preemption a port has at most one started
+frame with reads left, because the next frame of the port starts only after this one has
+left the wire, and the stream's request is granted within ``NUM_PORTS`` cycles. With
+preemption active a cut pMAC frame waiting to resume is also started. Its sink credits
+nothing back while the express frame is on the wire, so once its count-only reads are done
+it makes at most one urgent data read, and the waiting streams add at most ``NUM_PORTS``
+grants in all. The bound checker asserts the wait of every urgent request against
+``2 * NUM_PORTS`` cycles, one grant of every other port stream.
+
+A frame of fan-out greater than one starts with its ``h`` tentative reads at the sink (2 to
+4 cells) and needs ``h`` count-only reads before its next data read. The data read is urgent
+at once for ``h`` = 2, and once ``h`` - 2 cells are credited back otherwise. The ``h`` + 1
+grants then come within ``(h + 1) * NUM_PORTS`` cycles of the start, and the cell is at the
+sink five cycles later. A data read that becomes urgent only after the count-only reads is
+granted within ``NUM_PORTS`` cycles, while the sink still holds two cells. The wire needs
+cell ``h`` + 1 about 40 cycles after the start for ``h`` = 2 (110 ns, from the start of
+``kt_tx_mm`` through its header and two cells), and each further held cell adds a 64-octet
+cell, about 18 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - ``h`` = 2
+     - ``h`` = 3
+     - ``h`` = 4
+     - With preemption active, ``h`` = 2
+   * - 2
+     - 11 cycles
+     - 13 cycles
+     - 15 cycles
+     - 13 cycles
+   * - 4
+     - 17 cycles
+     - 21 cycles
+     - 25 cycles
+     - 21 cycles
+   * - 6
+     - 23 cycles
+     - 29 cycles
+     - 35 cycles
+     - 29 cycles
+   * - 8
+     - 29 cycles
+     - 37 cycles
+     - 45 cycles
+     - 37 cycles
+   * - Wire needs the cell
+     - 40 cycles
+     - 58 cycles
+     - 76 cycles
+     - 40 cycles
+
+The figures are the worst time from the start to the cell at the sink. A unicast frame
+needs no count-only read and gets its data read within ``NUM_PORTS`` + 5 cycles. The
+preemption column assumes that the waiting streams' count-only reads are done, because a
+cut falls at least one fragment after its frame's start. A frame cut earlier than its
+count-only reads finish is not covered by the figure. ``urgent_multicast`` (``make
+test-bm``) starts multicast pMAC frames of four held cells on a line-rate sink while the
+express streams of every other port drain their queues and request in every cycle, at six
+and eight ports, and checks that the sink never runs dry inside a frame.
+
+Express frames
+~~~~~~~~~~~~~~
+
+An express stream waits in the arbiter for the urgent reads and the other express streams,
+one cycle each. Every urgent read is one that a started frame needs. A start brings at most
+four count-only reads, and each data read needs a cell credited back since the last one. A
+sink credits back at most one cell in 8 cycles while its transmit FIFO fills, which takes
+about two cells, and one in about 18 cycles after that. In the worst case every port starts
+a frame with four held cells of fan-out greater than one in the cycle an express frame is
+picked. The urgent reads then keep the arbiter busy for at most ``W`` cycles, with ``W = 7 *
+NUM_PORTS + NUM_PORTS * W / 18``: 63 cycles (175 ns) at six ports and 101 cycles (280 ns)
+at eight. The express frame's second read waits only for the few urgent reads that come
+during the five cycles after its first. Added to the worst express latency of 306.2 ns
+measured at six ports (``make test-top``, ``latency``), that gives 481 ns against the
+600 ns target. At eight ports the same sum is 586 ns, but the latency test runs at six
+ports only. In the latency test every egress is busy with started preemptable frames, whose
+urgent reads come at one per port in about 18 cycles.
 
 The loop from a frame's ``start`` to the next frame's first two cells at the sink (pop,
 ``stream_want``, pick, peek and reads) must stay under the 24 core cycles of a 64-octet

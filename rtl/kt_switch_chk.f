@@ -1,5 +1,6 @@
 rtl/common/kt_async_fifo_chk.sv
 rtl/bm/kt_bm_chk.sv
+rtl/bm/kt_bm_eg_arbiter_chk.sv
 rtl/bm/kt_bm_eg_cells_chk.sv
 rtl/bm/kt_bm_eg_commit_chk.sv
 rtl/bm/kt_bm_eg_desc_free_chk.sv

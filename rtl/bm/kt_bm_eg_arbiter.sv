@@ -1,4 +1,4 @@
-// Read arbiter of the egress streams, express streams first and round robin within each group.
+// Read arbiter of the egress streams, urgent reads before express ones and express before the rest.
 module kt_bm_eg_arbiter #(
     parameter  int unsigned NUM_STREAMS = 13,
     parameter  int unsigned NUM_BANKS   = 4,
@@ -7,8 +7,9 @@ module kt_bm_eg_arbiter #(
     input logic clk,
     input logic rst_n,
     input logic [NUM_STREAMS-1:0] request,
+    input logic [NUM_STREAMS-1:0] request_urgent,  // started frame short of cells
     input logic [NUM_BANKS-1:0] request_bank[NUM_STREAMS],
-    input logic hold,  // grant nothing this cycle
+    input logic hold,  // grant only an urgent request this cycle
     output logic grant_valid,  // registered, the read is issued in this cycle
     output logic [INDEX_W-1:0] grant_index,
     output logic [NUM_STREAMS-1:0] grant,
@@ -25,17 +26,22 @@ module kt_bm_eg_arbiter #(
   endfunction
 
   localparam logic [NUM_STREAMS-1:0] EXPRESS = express_set();
+  localparam logic [NUM_STREAMS-1:0] PORT_STREAMS = NUM_STREAMS'((1 << (NUM_STREAMS - 1)) - 1);
 
   logic [NUM_STREAMS-1:0] grant_q;
   logic [    INDEX_W-1:0] grant_index_q;
   logic                   grant_valid_q;
-  logic [NUM_STREAMS-1:0] express_after_q;  // streams after the last express grant
+  logic [NUM_STREAMS-1:0] urgent_after_q;  // streams after the last urgent grant
+  logic [NUM_STREAMS-1:0] express_after_q;
   logic [NUM_STREAMS-1:0] other_after_q;
 
+  logic [NUM_STREAMS-1:0] urgent;  // the CPU stream has no wire and is never urgent
   logic [NUM_STREAMS-1:0] open_request;
+  logic [NUM_STREAMS-1:0] open_urgent;
   logic [NUM_STREAMS-1:0] group;
   logic [NUM_STREAMS-1:0] after;
   logic [NUM_STREAMS-1:0] upper;
+  logic                   pick_urgent;
   logic                   pick_express;
   logic                   pick_valid;
   logic [NUM_STREAMS-1:0] pick_set;
@@ -44,13 +50,31 @@ module kt_bm_eg_arbiter #(
   logic [NUM_STREAMS-1:0] pick_after;
   logic [  NUM_BANKS-1:0] pick_bank;
 
-  // A stream granted last cycle is issuing now and has not updated its request yet.
-  assign open_request = hold ? '0 : request & ~grant_q;
+  // A stream granted last cycle is issuing now and has not updated its request yet. A hold
+  // for a free of a held cell leaves urgent reads alone, so that their wait is bounded by
+  // the other urgent streams only.
+  assign urgent       = request_urgent & PORT_STREAMS;
+  assign open_request = request & ~grant_q & (hold ? urgent : '1);
+  assign open_urgent  = open_request & urgent;
+  assign pick_urgent  = |open_urgent;
   assign pick_express = |(open_request & EXPRESS);
-  assign group        = open_request & (pick_express ? EXPRESS : ~EXPRESS);
-  assign after        = pick_express ? express_after_q : other_after_q;
-  assign upper        = group & after;
-  assign pick_valid   = |group;
+
+  // CLASS
+  always_comb begin
+    if (pick_urgent) begin
+      group = open_urgent;
+      after = urgent_after_q;
+    end else if (pick_express) begin
+      group = open_request & EXPRESS;
+      after = express_after_q;
+    end else begin
+      group = open_request & ~EXPRESS;
+      after = other_after_q;
+    end
+  end
+
+  assign upper      = group & after;
+  assign pick_valid = |group;
 
   // LOWEST REQUEST AFTER THE POINTER, ELSE LOWEST
   assign pick_set     = (|upper) ? upper : group;
@@ -83,6 +107,7 @@ module kt_bm_eg_arbiter #(
     if (!rst_n) begin
       grant_valid_q   <= 1'b0;
       grant_q         <= '0;
+      urgent_after_q  <= '1;
       express_after_q <= '1;
       other_after_q   <= '1;
     end else begin
@@ -90,10 +115,13 @@ module kt_bm_eg_arbiter #(
         grant_valid_q <= pick_valid;
         grant_q       <= pick_valid ? (NUM_STREAMS'(1) << pick_index) : '0;
       end
-      if (pick_valid && pick_express) begin
+      if (pick_urgent) begin
+        urgent_after_q <= pick_after;
+      end
+      if (pick_valid && !pick_urgent && pick_express) begin
         express_after_q <= pick_after;
       end
-      if (pick_valid && !pick_express) begin
+      if (pick_valid && !pick_urgent && !pick_express) begin
         other_after_q <= pick_after;
       end
     end

@@ -26,6 +26,7 @@ module kt_bm_eg_reader #(
     // read request and grant
     output logic request,
     output logic request_data,  // the request is a data read
+    output logic request_urgent,  // the request is for a started frame short of cells
     output logic [CELL_ID_W-1:0] request_cell,
     input logic grant,
     output logic [CELL_ID_W-1:0] read_cell,
@@ -61,6 +62,7 @@ module kt_bm_eg_reader #(
   localparam int unsigned LEFT_W = $clog2(MAX_FRAME_CELLS + 1);
   localparam int unsigned CREDIT_W = $clog2(TX_CELL_CREDITS + 1);
   localparam int unsigned HELD_W = $clog2(TX_CELL_CREDITS + 1);
+  localparam int unsigned SHORT_CELLS = 2;  // cells at the sink that make a started frame urgent
 
   typedef struct packed {
     logic [CELL_ID_W-1:0] cell_id;
@@ -168,6 +170,13 @@ module kt_bm_eg_reader #(
       (drain_q || ((credits_q != '0) &&
       (cur_started_q || (!held_release_q && (held_count_q != HELD_W'(TX_CELL_CREDITS))))));
   assign request = request_release || request_read;
+
+  // A started frame's data read is urgent while the sink holds SHORT_CELLS cells or fewer,
+  // and the count-only reads of its held cells always are, because they go first. The terms
+  // of request_read are repeated flat to keep the arbiter's path short.
+  assign request_urgent = !drain_q && (request_release || (cur_valid_q && cur_started_q &&
+      !cur_link_wait_q && !abort_pending_q && !abort_sent_q &&
+      (credits_q >= CREDIT_W'(TX_CELL_CREDITS - SHORT_CELLS))));
   assign request_data = !request_release && request_read && !drain_q;
   assign request_cell = request_release ? held_cell_q[0] : cur_q.cell_id;
 

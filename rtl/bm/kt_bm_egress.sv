@@ -157,6 +157,7 @@ module kt_bm_egress #(
 
   // READERS
   logic    [NUM_STREAMS-1:0] reader_request;
+  logic    [NUM_STREAMS-1:0] reader_urgent;
   logic    [NUM_STREAMS-1:0] reader_grant;
   logic    [NUM_STREAMS-1:0] reader_abort;
   logic    [NUM_STREAMS-1:0] reader_in_flight;
@@ -251,6 +252,7 @@ module kt_bm_egress #(
         .pop_grant       (pop_grant[stream]),
         .request         (reader_request[stream]),
         .request_data    (reader_data[stream]),
+        .request_urgent  (reader_urgent[stream]),
         .request_cell    (reader_request_cell[stream]),
         .grant           (reader_grant[stream]),
         .read_cell       (reader_cell[stream]),
@@ -311,15 +313,16 @@ module kt_bm_egress #(
       .NUM_STREAMS(NUM_STREAMS),
       .NUM_BANKS  (NUM_BANKS)
   ) u_arbiter (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .request     (reader_request),
-      .request_bank(reader_bank),
-      .hold        (free_hold),
-      .grant_valid (grant_valid),
-      .grant_index (grant_index),
-      .grant       (reader_grant),
-      .next_bank   (rd_bank_next)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .request       (reader_request),
+      .request_urgent(reader_urgent),
+      .request_bank  (reader_bank),
+      .hold          (free_hold),
+      .grant_valid   (grant_valid),
+      .grant_index   (grant_index),
+      .grant         (reader_grant),
+      .next_bank     (rd_bank_next)
   );
 
   // P0 ISSUE

@@ -46,6 +46,7 @@ module kt_fv_eg_reader #(
   logic                 pop_grant;
   logic                 request;
   logic                 request_data;
+  logic                 request_urgent;
   cell_t                request_cell;
   logic                 grant;
   cell_t                read_cell;
@@ -96,6 +97,7 @@ module kt_fv_eg_reader #(
       .pop_grant       (pop_grant),
       .request         (request),
       .request_data    (request_data),
+      .request_urgent  (request_urgent),
       .request_cell    (request_cell),
       .grant           (grant),
       .read_cell       (read_cell),
