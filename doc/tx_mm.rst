@@ -90,7 +90,8 @@ A frame may start only when the stream holds its ``first`` cell and either holds
 cell or the first cell is also ``last``. A cut frame may resume under the same rule applied
 to the cell that holds its next octet. We call an express frame that meets this rule
 *ready*. The rule keeps the FIFO from running dry inside an mPacket, because the core
-reads a cell in eight cycles and sends it in about 18.
+reads a cell in eight cycles and sends it in about 18, and the buffer manager bounds the
+wait of a started frame for its next cell (``doc/bm_egress.rst``, Latency).
 
 ``done`` pulses once for every frame that had its ``start`` (below), two or more cycles
 after the read of its last octet for the wire is issued or after the frame is discarded.
