@@ -112,7 +112,9 @@ These are checked in every test:
   while its own domain or the core is in reset.
 * The design's own assertions, bound through ``rtl/kt_switch_chk.f``, end the test when
   they fire. They include a check on every RAM that it is selected only for an access
-  (``doc/power.rst``, RAM selects).
+  (``doc/power.rst``, RAM selects). The underrun tests count a failed assertion as an
+  error and run on, so that their own checks of the lost frame and the counters are made
+  as well.
 
 Tests
 -----
@@ -298,6 +300,19 @@ frame each before the traffic of the test starts.
      - Both accesses answered in the first cycles after the reset, reset values,
        read-only and undecoded addresses, enable masks, a frame's class changing only at
        ``CFG_APPLY``, the CPU port counters and interrupt bits, ``irq`` with its enable
+   * - ``underrun_gate_default``
+     - Preemption not active, classes 0 to 6 preemptable, every gate closed by
+       ``GATE_DEFAULT``. Four CPU frames without ``LOOKUP`` (189 octets of class 6 to
+       every port, then 60, 362 and 351 octets of class 7 to ports 0x3F, 0x2B and 0x37)
+       wait until queued, and ``GATE_DEFAULT`` opens ports 0 to 5 in writes that follow
+       each other at the register bus's pace
+     - Every copy delivered whole with its FCS good, ``TX_UNDERRUNS`` zero on every port,
+       every port counter and CPU port counter equal to the model
+   * - ``underrun_gate_lists``
+     - The same frames in 16 rounds, released by a one-entry list on every port whose
+       base time lies 1 to 40 ns (drawn anew each round) after the one of the port
+       before, and closed again by ``STOP`` between rounds
+     - The same, and each round's copies all delivered
 
 Counter checks
 --------------
@@ -1419,7 +1434,9 @@ A test that fails on the design is listed in ``TOP_KNOWN_FAIL`` in
 ``dv/tb/top/test.mk``. It still runs and prints ``RESULT KNOWN-FAIL`` without failing the
 target. The list holds ``hold_bound_zero``, whose HOLD rises late behind an entry of
 interval zero (``time_rx_stamps`` left it once every domain locked within 40 us of a step
-with the clocks 100 ppm off). Every other run passes,
+with the clocks 100 ppm off), and ``underrun_gate_default`` and ``underrun_gate_lists``,
+in which a pMAC frame behind express frames underruns its transmit FIFO and is lost.
+Every other run passes,
 and ``smoke`` passes on the start-state seeds 1 to 6 that CI runs.
 
 ``reset_bursts`` (seeds 1 to 7) and ``core_reset_bursts`` (seeds 1 to 3) did not show the
@@ -1435,8 +1452,8 @@ What the harness does not check yet:
   aborts a stream only when its port goes down, and the CPU stream never does. The sink
   recognizes the beat, and ``cpu_stream`` checks that it never comes while the CPU stalls
   inside frames, so ``CPU_RX_ABORTS`` is only checked at zero.
-* ``TX_UNDERRUNS`` is only checked at zero. The core feeds the transmit FIFO 2.3 times
-  faster than the line takes it, so no stimulus at the ports can underrun it.
+* ``TX_UNDERRUNS`` is only checked at zero. The underrun tests reach an underrun from
+  the ports, and no test checks a count above zero.
 * ``TX_ABORTS`` is only bounded, in ``reset_bursts``.
 * The latency figure is taken at word resolution on the receive side plus the lane of
   /S/, so it is exact to one octet time.

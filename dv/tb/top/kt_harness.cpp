@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <cmath>
+#include <limits>
 #include <cstdio>
 #include <sstream>
 
@@ -158,9 +159,23 @@ bool Harness::run_until(const std::function<bool()>& done, uint64_t timeout_ns) 
 
 // A failed assertion or $fatal in the design ends the test
 void Harness::check_stop() {
+  if (run_past_assertions_ && !stopped_) {
+    unsigned count = static_cast<unsigned>(context_->errorCount());
+    if (count > assertions_) {
+      error(std::to_string(count - assertions_) + " assertions of the design failed");
+      assertions_ = count;
+    }
+  }
   if (stopped_ || !(context_->gotError() || context_->gotFinish())) return;
   stopped_ = true;
   error("the design stopped the simulation (assertion or $finish)");
+}
+
+// The simulator ignores an assertion's stop while its error count is below the limit
+void Harness::run_past_assertions(bool enabled) {
+  check_stop();
+  run_past_assertions_ = enabled;
+  context_->errorLimit(enabled ? std::numeric_limits<int>::max() : 1);
 }
 
 // RESETS

@@ -204,6 +204,10 @@ class Harness {
   // TIME
   uint64_t now_ps() const { return scheduler_.now(); }
   bool stopped() const { return stopped_; }  // the design stopped the simulation
+  // A failed assertion of the design counts as an error and the run goes on, so that the
+  // test still makes its own checks after it. $finish and $fatal still stop the run.
+  void run_past_assertions(bool enabled);
+  unsigned assertions() const { return assertions_; }
   uint64_t core_cycles() { return scheduler_.clock(core_clock_).cycles; }
   void run_ns(uint64_t ns);
   bool run_until(const std::function<bool()>& done, uint64_t timeout_ns);
@@ -357,6 +361,8 @@ class Harness {
   std::deque<ResetStep> core_plan_;
   std::function<void()> on_core_release_;
   bool stopped_ = false;
+  bool run_past_assertions_ = false;
+  unsigned assertions_ = 0;  // failed assertions counted while running past them
   unsigned core_reset_cycles_ = 0;
   bool expect_tx_idle_ = false;
   uint64_t cpu_aborts_ = 0;

@@ -97,13 +97,7 @@ void prime(Harness& h) {
 
 uint64_t total_drops(Harness& h) { return regs::drops(h).losses(); }
 
-// MAC and MAC Merge counters of every port against the shadow receivers and pin monitors
-struct CounterSnapshot {
-  std::vector<regs::PortCounters> switch_counts;
-  std::vector<MmCounters> shadow;
-  std::vector<MmCounters> pins;
-  std::vector<MacTally> tally;
-};
+}  // namespace
 
 CounterSnapshot snapshot(Harness& h) {
   CounterSnapshot snap;
@@ -115,6 +109,8 @@ CounterSnapshot snapshot(Harness& h) {
   }
   return snap;
 }
+
+namespace {
 
 // Counts the model expects between two snapshots. No test that uses this drives HOLD, lets
 // a transmit FIFO run dry or aborts a transmit frame, so those counters stay at zero.
@@ -150,11 +146,10 @@ regs::PortCounters expected_counters(const CounterSnapshot& after, const Counter
   return expected;
 }
 
-// Every counter of the ports in port_mask, exact, but those in skip (bit n for counter n).
-// Returns the sum of the error counters 8 to 16 that the model expected, so a test can see
-// that its faults were counted.
-uint64_t compare_counters(Harness& h, const CounterSnapshot& before, uint32_t port_mask = ~0u,
-                          uint32_t skip = 0) {
+}  // namespace
+
+uint64_t compare_counters(Harness& h, const CounterSnapshot& before, uint32_t port_mask,
+                          uint32_t skip) {
   CounterSnapshot after = snapshot(h);
   uint64_t errors = 0;
   unsigned nonzero = 0;
@@ -179,8 +174,6 @@ uint64_t compare_counters(Harness& h, const CounterSnapshot& before, uint32_t po
   return errors;
 }
 
-// CPU port counters of the host window against the frames the model queued for the CPU
-// and took from it. Frames marked droppable only widen the receive bounds.
 void compare_cpu_counters(Harness& h, const regs::CpuCounters& before,
                           const CpuPortCounts& model_before) {
   regs::CpuCounters after = regs::cpu_counters(h);
@@ -218,6 +211,8 @@ void compare_cpu_counters(Harness& h, const regs::CpuCounters& before,
               static_cast<unsigned long long>(after.tx_octets - before.tx_octets),
               static_cast<unsigned long long>(after.tx_errors - before.tx_errors));
 }
+
+namespace {
 
 // Express frames mixed into a stream of preemptable frames, cut where they land
 void express_between(Harness& h, unsigned port, unsigned dest, unsigned count,
@@ -3053,6 +3048,9 @@ bool test_host_registers(Harness& h) {
 bool test_load_refusals(Harness& h);
 bool test_load_aligned_starts(Harness& h);
 bool test_load_shaped_backlog(Harness& h);
+// Transmit underruns of a pMAC frame behind express frames (kt_underrun_tests.cpp)
+bool test_underrun_gate_default(Harness& h);
+bool test_underrun_gate_lists(Harness& h);
 // HOLD bound and the time unit's two-step and step counts (kt_r2_bound_tests.cpp)
 bool test_hold_bound(Harness& h);
 bool test_hold_bound_zero(Harness& h);
@@ -3092,6 +3090,8 @@ const std::vector<TestCase>& test_cases() {
       {"load_refusals", test_load_refusals},
       {"load_aligned_starts", test_load_aligned_starts},
       {"load_shaped_backlog", test_load_shaped_backlog},
+      {"underrun_gate_default", test_underrun_gate_default},
+      {"underrun_gate_lists", test_underrun_gate_lists},
       {"hold_bound", test_hold_bound},
       {"hold_bound_zero", test_hold_bound_zero},
       {"time_two_step_full", test_time_two_step_full},

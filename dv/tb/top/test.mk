@@ -11,6 +11,7 @@ TOP_TB_SOURCES += $(TOP_DIR)/kt_commit_tests.cpp $(TOP_DIR)/kt_sched_access.cpp 
 TOP_TB_SOURCES += $(TOP_DIR)/kt_load_tests.cpp
 TOP_TB_SOURCES += $(TOP_DIR)/kt_r2_bound_tests.cpp
 TOP_TB_SOURCES += $(TOP_DIR)/kt_stream_tests.cpp
+TOP_TB_SOURCES += $(TOP_DIR)/kt_underrun_tests.cpp
 TOP_HEADERS := $(wildcard $(TOP_DIR)/*.h dv/model/*/*.h include/*.h)
 TOP_RTL := $(shell cat rtl/kt_switch.f rtl/kt_switch_chk.f 2> /dev/null)
 # Edges of the gated core clocks, for the port gate test
@@ -49,6 +50,8 @@ TOP_COMMIT_TESTS := commit_multicast commit_all_ports commit_link_down commit_do
 	commit_core_reset commit_fit_sweep
 TOP_TESTS += $(TOP_COMMIT_TESTS)
 TOP_TESTS += load_refusals load_aligned_starts load_shaped_backlog
+# A pMAC frame behind express frames released port after port, by GATE_DEFAULT and by lists
+TOP_TESTS += underrun_gate_default underrun_gate_lists
 TOP_TESTS += hold_bound hold_bound_zero time_two_step_full time_step_uncertain
 TOP_TESTS += port_gate port_gate_preempt
 
@@ -61,7 +64,7 @@ TOP_TESTS += $(TOP_STREAM_TESTS)
 
 # Tests that fail on the current design, listed in the README's known issues. They still
 # run, and their failure is reported without failing the target.
-TOP_KNOWN_FAIL := hold_bound_zero
+TOP_KNOWN_FAIL := hold_bound_zero underrun_gate_default underrun_gate_lists
 
 # More start states: every flop starts at random values drawn from the seed
 TOP_START_SEEDS := 2 3 4 5 6

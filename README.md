@@ -443,8 +443,8 @@ found by a test, a proof or a reading of the design.
   (10, 27 and 43), see `doc/mutants.rst`.
 - The six link partners and the switch's expected values share one C++ MAC Merge model,
   so a misreading of IEEE 802.3br in it would pass on both sides of every link.
-- Not reachable from the ports, so tested only in the unit testbenches: transmit underrun
-  (`make test-tx_mm`) and the CPU stream's abort beat (`make test-host`). The FIFO fault
+- Not reachable from the ports, so tested only in the unit testbench: the CPU stream's
+  abort beat (`make test-host`). The FIFO fault
   that the earlier handshake had was not reproduced by the top-level reset burst tests,
   which at the ports cannot push words within a few edges of a second read-side reset.
 - HOLD with an entry of interval zero ahead of a window (`make test-top`, `hold_bound_zero`,
@@ -453,6 +453,14 @@ found by a test, a proof or a reading of the design.
   just before the window's SET_AND_HOLD entry still delays the rise, by three and two core
   cycles where entry ``k - 8`` starts 17 and 20 ns before ``H``, so HOLD is late with seven
   entries in the span.
+- A pMAC frame started behind express cell reads can run its transmit FIFO dry and is lost
+  (`make test-top`, `underrun_gate_default`, a known failure): with preemption not active,
+  four CPU frames queued behind closed gates on every port and `GATE_DEFAULT` opening the
+  ports six core cycles apart, port 2 ends the 189-octet class-6 frame after 120 octets
+  with /E/, `TX_UNDERRUNS` counts 1 and the frame never arrives.
+- The same frames released by lists whose base times lie 1 to 40 ns apart from port to
+  port (`make test-top`, `underrun_gate_lists`, a known failure): 2 of 16 rounds lose the
+  class-6 frame on one or two ports by an underrun.
 - The count of two-step frames that find the transmit tag queue full is checked at the top
   level only at zero (`time_two_step_full`). By the latencies of `doc/tx_mm.rst` a flagged
   frame's tag waits at most about 140 ns and flagged frames on the pins are at least
