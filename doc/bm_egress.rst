@@ -201,19 +201,21 @@ Read arbiter and pipeline
 -------------------------
 
 The arbiter grants one of the requesting streams per cycle into a register. It serves three
-classes in this order:
+levels of request in this order:
 
 * urgent reads of the port streams,
 * express streams (even numbers below the CPU stream),
 * the others.
 
-Within each class the grant goes round robin from the stream after the last one granted in
-that class. A read is urgent when the stream's frame has started and the read is either a
+Within each level the grant goes round robin from the stream after the last one granted in
+that level. A read is urgent when the stream's frame has started and the read is either a
 count-only read of a held cell or a data read while at most two cells are not credited back
 (``TX_CELL_CREDITS`` less the stream's credits, reads in flight included). The CPU stream
 is never urgent, because it has no wire. In a cycle held for a free of a held cell only an
 urgent read is granted. A stream granted in one cycle is masked in the next, because its
-request does not yet show the read.
+request does not yet show the read. Each level has a picker of its own and the level is
+chosen after the pickers, which keeps the choice off their carry chains and off the path to
+``rd_bank_next``.
 
 In the cycle of arbitration the arbiter gives the data bank of the read it grants as a
 one-hot word (``rd_bank_next``), zero for a links-only or count-only read. ``kt_bm``
@@ -261,7 +263,7 @@ Started frames
 
 The transmit MAC Merge cannot cut an express frame, a pMAC frame sent with SMD-E while
 preemption is not active, or the last part of an SMD-S frame, so such a frame underruns if
-a cell comes late. The urgent class bounds the wait of its reads whatever the express load.
+a cell comes late. The urgent level bounds the wait of its reads whatever the express load.
 
 Urgent reads are served round robin, so while a stream's urgent request is open every other
 urgent stream is granted at most once. Without preemption a port has at most one started

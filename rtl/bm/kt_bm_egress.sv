@@ -389,8 +389,9 @@ module kt_bm_egress #(
   // FREES AND RELEASES OF HELD CELLS
   // A unicast cell read while its frame was tentative is freed and released in a cycle when
   // no counted read is in P2, which leaves both outputs idle. When P1 and P2 both hold
-  // counted reads and P0 holds a read, the arbiter skips a grant so that a gap comes. P0 is
-  // not asked whether its read is counted, to keep the read mux off the arbiter's path.
+  // counted reads and P0 holds a read, the arbiter grants only an urgent read, so that a gap
+  // comes unless one waits. P0 is not asked whether its read is counted, to keep the read
+  // mux off the arbiter's path.
   logic                   p2_counted;
   logic                   free_slot;
   logic                   free_merge;
