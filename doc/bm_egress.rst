@@ -213,9 +213,7 @@ count-only read of a held cell or a data read while at most two cells are not cr
 (``TX_CELL_CREDITS`` less the stream's credits, reads in flight included). The CPU stream
 is never urgent, because it has no wire. In a cycle held for a free of a held cell only an
 urgent read is granted. A stream granted in one cycle is masked in the next, because its
-request does not yet show the read. Each level has a picker of its own and the level is
-chosen after the pickers, which keeps the choice off their carry chains and off the path to
-``rd_bank_next``.
+request does not yet show the read.
 
 In the cycle of arbitration the arbiter gives the data bank of the read it grants as a
 one-hot word (``rd_bank_next``), zero for a links-only or count-only read. ``kt_bm``
