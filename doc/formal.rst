@@ -401,6 +401,9 @@ mode counts as started at its pick. The cells of a started frame are marked for 
      - ``a_tentative_after_release``, ``a_held_range``
      - ``a_tentative_after_count`` in ``kt_bm_eg_commit_chk``, ``a_held_range`` in
        ``kt_bm_eg_reader_chk``
+   * - An urgent request is one of the reader's requests and never a drain read.
+     - ``a_urgent_request``
+     - ``a_urgent_requested`` in ``kt_bm_eg_arbiter_chk``, the first half
 
 Both tasks are full proofs (PDR). The ``cover`` task reaches a free of a held unicast cell
 (step 6), a pop and a count-only read of a held cell (step 7), a pick while the frame

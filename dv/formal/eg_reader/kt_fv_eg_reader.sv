@@ -468,6 +468,12 @@ module kt_fv_eg_reader #(
       end
       assert final (held_count_q <= 3'(HELD));
       assert final (release_count_q <= held_count_q);
+
+      // an urgent request is one of the reader's requests, and never a drain
+      if (request_urgent) begin
+        assert final (request);
+        assert final (!drain_q);
+      end
     end
   end
 
@@ -525,6 +531,9 @@ module kt_fv_eg_reader #(
   a_held_range :
   assert property (@(posedge clk) disable iff (first_q)
       (held_count_q <= 3'(HELD)) && (release_count_q <= held_count_q));
+
+  a_urgent_request :
+  assert property (@(posedge clk) disable iff (first_q) request_urgent |-> request && !drain_q);
 `endif
 
   // COVERAGE
