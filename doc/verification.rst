@@ -1434,10 +1434,8 @@ A test that fails on the design is listed in ``TOP_KNOWN_FAIL`` in
 ``dv/tb/top/test.mk``. It still runs and prints ``RESULT KNOWN-FAIL`` without failing the
 target. The list holds ``hold_bound_zero``, whose HOLD rises late behind an entry of
 interval zero (``time_rx_stamps`` left it once every domain locked within 40 us of a step
-with the clocks 100 ppm off), and ``underrun_gate_default`` and ``underrun_gate_lists``,
-in which a pMAC frame behind express frames underruns its transmit FIFO and is lost.
-Every other run passes,
-and ``smoke`` passes on the start-state seeds 1 to 6 that CI runs.
+with the clocks 100 ppm off). Every other run passes, and ``smoke`` passes on the
+start-state seeds 1 to 6 that CI runs.
 
 ``reset_bursts`` (seeds 1 to 7) and ``core_reset_bursts`` (seeds 1 to 3) did not show the
 reset handshake failure that the formal proof found in the earlier clock-crossing FIFO, and
@@ -1452,8 +1450,11 @@ What the harness does not check yet:
   aborts a stream only when its port goes down, and the CPU stream never does. The sink
   recognizes the beat, and ``cpu_stream`` checks that it never comes while the CPU stalls
   inside frames, so ``CPU_RX_ABORTS`` is only checked at zero.
-* ``TX_UNDERRUNS`` is only checked at zero. The underrun tests reach an underrun from
-  the ports, and no test checks a count above zero.
+* ``TX_UNDERRUNS`` is only checked at zero, and no test makes it count. An underrun needs
+  the buffer manager to deliver a cell of a started frame late, and the read arbiter bounds
+  that wait (``doc/bm_egress.rst``, Latency). The underrun tests drive the case that needs
+  the bound at six ports, a started multicast pMAC frame whose reads meet the express
+  fetches of other ports.
 * ``TX_ABORTS`` is only bounded, in ``reset_bursts``.
 * The latency figure is taken at word resolution on the receive side plus the lane of
   /S/, so it is exact to one octet time.

@@ -112,6 +112,9 @@ design review with its cases in `doc/design_review.rst`.
 | Strict priority, two backlogged classes of one- and two-cell frames on one stream | no lower-class frame between two higher-class frames | none over 120 and 160 frames, express and preemptable | `make test-top` (strict_two_classes) |
 | Start of a frame to the next frame's first two cells in the transmit MAC Merge | 24 core cycles | 12 cycles for 64-octet frames, 17 for 128-octet frames. With one start per port and the CPU's in one cycle, 17 cycles at six ports and 19 at eight. With every stream starting at once, 23 at six ports and 27 at eight (known issue) | `make test-bm` (start_loop, start_aligned_ports, start_aligned) |
 | Frames truncated with six ports at line rate in and out and sinks refusing half the frames | none | none, 1,074 refusals for 900 frames | `make test-bm` (refuse_line_rate) |
+| Frames lost to a transmit underrun, a multicast pMAC frame started behind the express fetches of other ports, gates opened by `GATE_DEFAULT` six cycles apart or by lists 1 to 40 ns apart, preemption not active | zero loss | none, `TX_UNDERRUNS` 0 on every port, in one run and 16 rounds | `make test-top` (underrun_gate_default, underrun_gate_lists) |
+| Reads of started multicast pMAC frames while the express streams of every other port request a read in every cycle | no underrun | none at six and at eight ports | `make test-bm` (urgent_multicast) |
+| Egress block of the buffer manager with the urgent read level, 4,096 cells, slack by the layout estimate | 2,778 ps clock met | met, 28 ps to spare on the path from the readers to `rd_bank_next` (78 ps before the urgent level) | `make pnr-synth-kt_bm_egress` (outside CI) |
 | Frames lost or truncated, six ports at line rate in with a gate list and two shapers per port, express frames among the others | zero loss | none, 37 refusals at the start check for 384 frames, none of the express class, and a held frame refused exactly once on each of two ports | `make test-top` (load_refusals) |
 | 64-octet frames at line rate with the starts of all six ports aligned | zero loss, line rate out | none lost, 200 rounds of six starts, every start 67.2 ns after the one before | `make test-top` (load_aligned_starts) |
 | Frames of a backlogged shaped class refused for their credit | none | none of 60 on two ports, express and preemptable | `make test-top` (load_shaped_backlog) |
@@ -453,14 +456,16 @@ found by a test, a proof or a reading of the design.
   just before the window's SET_AND_HOLD entry still delays the rise, by three and two core
   cycles where entry ``k - 8`` starts 17 and 20 ns before ``H``, so HOLD is late with seven
   entries in the span.
-- A pMAC frame started behind express cell reads can run its transmit FIFO dry and is lost
-  (`make test-top`, `underrun_gate_default`, a known failure): with preemption not active,
-  four CPU frames queued behind closed gates on every port and `GATE_DEFAULT` opening the
-  ports six core cycles apart, port 2 ends the 189-octet class-6 frame after 120 octets
-  with /E/, `TX_UNDERRUNS` counts 1 and the frame never arrives.
-- The same frames released by lists whose base times lie 1 to 40 ns apart from port to
-  port (`make test-top`, `underrun_gate_lists`, a known failure): 2 of 16 rounds lose the
-  class-6 frame on one or two ports by an underrun.
+- Started frames: the read arbiter serves the reads of a started frame that runs short of
+  cells ahead of express reads, and `doc/bm_egress.rst` bounds their wait at two to eight
+  ports against the time the held cells last on the wire. By reasoning, with
+  preemption active, a pMAC frame cut before its count-only reads are done is not covered
+  by that bound. The delay that the urgent reads add to an express frame is bounded only on
+  paper (481 ns with the 306.2 ns measured at six ports, 586 ns at eight ports, where the
+  latency test does not run). The full-size synthesis has not been run again with the
+  arbiter's urgent level. In the egress block's unit synthesis the path from the readers to
+  `rd_bank_next` keeps 28 ps, 50 ps less than before, so the buffer manager's 131 ps at
+  full size may shrink.
 - The count of two-step frames that find the transmit tag queue full is checked at the top
   level only at zero (`time_two_step_full`). By the latencies of `doc/tx_mm.rst` a flagged
   frame's tag waits at most about 140 ns and flagged frames on the pins are at least
