@@ -616,6 +616,13 @@ read edge -2 to +47 core cycles.
      - Armings with a past base time, a zero cycle time and while armed, STOP, a step
      - ``ERR_PAST``, ``ERR_CONFIG``, ``ERR_BUSY``, ``STEP_STOP``, ``GATE_DEFAULT``, read-back
        and undecoded offsets
+   * - ``gate_zero_list``
+     - A list of three entries of interval zero (one of them SET_AND_HOLD) on port 1,
+       ``GATE_DEFAULT`` 0xA5, armed 8 us ahead with cycle times of 500 and 3,000 ns, an
+       entry write 3 us after the base time, then ``STOP``
+     - ``ARMED`` 100 ns before the base time, ``RUNNING`` with the other ``OPER_BANK`` 30 ns
+       and 3 us after it, the switchover event, the entry write taken without ``ERR_BUSY``,
+       the gates at 0xA5 and HOLD low throughout
    * - ``shaper_rates``
      - Two shapers of one port (2 and 3 Gb/s) with their classes backlogged beside
        best-effort traffic
@@ -802,6 +809,13 @@ undoes each one with a second step after its mark and takes no frame in between.
    * - ``hold_bound_zero``
      - The blocks of port 1 with an entry of interval zero just before each window's entry
      - The same
+   * - ``hold_zero_ahead``
+     - One list on port 1 with no traffic: 1,000 and 200 ns, seven entries of 15 ns, an
+       entry of interval zero, a SET_AND_HOLD window of 300 ns and a release of 2,000 ns,
+       cycle time 3,805 ns, four cycles with guard bands of 288 and 285 ns, so entry
+       ``k - 8`` starts 17 and 20 ns before ``H``
+     - Every HOLD rise at the edge that reaches ``H`` (the rule's edge, within one),
+       every gate change and HOLD fall within one edge
    * - ``time_two_step_full``
      - Twelve flagged 60-octet express frames held behind a closed gate on one port, two on
        every port, three flagged preemptable frames of 400 octets cut by six flagged
@@ -837,6 +851,10 @@ undoes each one with a second step after its mark and takes no frame in between.
      - Fails: HOLD rose 3 and 2 edges late where entry ``k - 8`` started 17 and 20 ns
        before ``H``, on time at the other seven leads
      - 31 s
+   * - ``hold_zero_ahead``
+     - Fails: HOLD rose 3 edges after ``H`` in all 4 cycles with 288 ns, and 2, 1, 2 and 2
+       edges after it with 285 ns. 96 gate changes and HOLD falls, 0 off
+     - 18 s
    * - ``time_two_step_full``
      - 43 flagged frames, 37 entries, 6 frames dropped at the reset, one frame cut, the
        model allows 0 and ``TWO_STEP_MISSED`` reads 0
@@ -1434,9 +1452,10 @@ A test that fails on the design is listed in ``TOP_KNOWN_FAIL`` in
 ``dv/tb/top/test.mk``. It still runs and prints ``RESULT KNOWN-FAIL`` without failing the
 target. The list holds ``hold_bound_zero``, whose HOLD rises late behind an entry of
 interval zero (``time_rx_stamps`` left it once every domain locked within 40 us of a step
-with the clocks 100 ppm off), and ``underrun_gate_default`` and ``underrun_gate_lists``,
-in which a pMAC frame behind express frames underruns its transmit FIFO and is lost.
-Every other run passes,
+with the clocks 100 ppm off), ``hold_zero_ahead``, in which it rises late where the rule
+gives the edge of ``H``, ``gate_zero_list``, whose list of zero intervals never switches
+over, and ``underrun_gate_default`` and ``underrun_gate_lists``, in which a pMAC frame
+behind express frames underruns its transmit FIFO and is lost. Every other run passes,
 and ``smoke`` passes on the start-state seeds 1 to 6 that CI runs.
 
 ``reset_bursts`` (seeds 1 to 7) and ``core_reset_bursts`` (seeds 1 to 3) did not show the

@@ -468,6 +468,215 @@ bool test_hold_bound_zero(Harness& h) {
                           "at the bound with a zero interval"}});
 }
 
+// ZERO INTERVALS
+
+namespace {
+
+constexpr unsigned ZERO_PORT = 1;
+constexpr uint64_t ZERO_LEAD_NS = 8000;  // base time ahead of the arming
+constexpr uint64_t ZERO_AHEAD_CYCLE_NS = 3805;
+constexpr unsigned ZERO_AHEAD_CYCLES = 4;
+constexpr uint8_t ZERO_DEFAULT = 0xA5;  // none of the gate states of the all-zero list
+constexpr uint32_t IRQ_SWITCHOVER = KT_SCHED_EVENT_SWITCHOVER << KT_HOST_IRQ_SCHED_SHIFT;
+constexpr uint32_t GATE_ERRORS = KT_SCHED_GATE_STATUS_ERR_PAST | KT_SCHED_GATE_STATUS_ERR_CONFIG |
+                                 KT_SCHED_GATE_STATUS_ERR_BUSY | KT_SCHED_GATE_STATUS_STEP_STOP;
+
+// Entries 2 to 8 of 15 ns each lead up to an entry of interval zero and the window. Counting
+// only entries whose interval is not zero, entry 1 is the eighth before the window's entry.
+std::vector<GateEntry> zero_ahead_entries() {
+  std::vector<GateEntry> entries = {entry(0x01, GateOp::SetGates, 1000),
+                                    entry(0x02, GateOp::SetGates, 200)};
+  for (unsigned index = 2; index <= 8; ++index)
+    entries.push_back(entry(static_cast<uint8_t>(1u << (index % 8)), GateOp::SetGates, 15));
+  entries.push_back(entry(0x77, GateOp::SetGates, 0));
+  entries.push_back(entry(0x80, GateOp::SetAndHold, 300));
+  entries.push_back(entry(0x7F, GateOp::SetAndRelease, 2000));
+  return entries;
+}
+
+// Arms a list on the port with a base ZERO_LEAD_NS ahead and expects it armed
+void arm_zero_list(Harness& h, const std::string& what, GateList& list) {
+  post_list(h, ZERO_PORT, list.entries);
+  list.base = round_up(ptp_ns(h) + ZERO_LEAD_NS, 1000);
+  set_base(h, ZERO_PORT, list.base, list.cycle, static_cast<uint32_t>(list.entries.size()));
+  h.write(sched(KT_SCHED_GATE_CTL(ZERO_PORT)), KT_SCHED_GATE_CTL_ARM);
+  uint32_t status = h.read(sched(KT_SCHED_GATE_STATUS(ZERO_PORT)));
+  if ((status & ARM_FLAGS) != KT_SCHED_GATE_STATUS_ARMED)
+    h.error(what + ": list not armed, GATE_STATUS 0x" + hex(status));
+}
+
+}  // namespace
+
+// The window's SET_AND_HOLD entry follows an entry of interval zero, and entry k - 8, counting
+// only entries whose interval is not zero, starts 17 ns before H with a guard band of 288 ns
+// and 20 ns before it with 285 ns. HOLD must rise at the edge at which H is reached in every
+// cycle of the list, and the gate changes and HOLD falls must land within one edge.
+bool test_hold_zero_ahead(Harness& h) {
+  const std::string test = "hold zero ahead";
+  if (!bring_up_stations(h, false)) return false;
+  if (!trace_present(h)) return false;
+  for (uint32_t guard : {288u, 285u}) {
+    std::string what = test + ", guard band " + std::to_string(guard) + " ns";
+    h.write(sched(KT_SCHED_GUARD_BAND(ZERO_PORT)), guard);
+    regs::apply(h);
+    GclModel model;
+    model.set_guard_band(guard);
+    GateList list;
+    list.entries = zero_ahead_entries();
+    list.cycle = ZERO_AHEAD_CYCLE_NS;
+    arm_zero_list(h, what, list);
+    model.switchover(list);
+    uint64_t end = list.base + ZERO_AHEAD_CYCLES * list.cycle;
+    model.build(end);
+
+    run_to(h, list.base - 2000);
+    uint64_t from_edge = h.core_cycles();
+    run_to(h, end);
+    uint64_t to_edge = h.core_cycles();
+    h.write(sched(KT_SCHED_GATE_CTL(ZERO_PORT)), KT_SCHED_GATE_CTL_STOP);
+
+    std::vector<HoldRise> rises = hold_rises(h, ZERO_PORT, model, from_edge, to_edge);
+    unsigned failures = 0;
+    std::string table;
+    for (const HoldRise& rise : rises) {
+      uint64_t back = 0;
+      for (const GclModel::Window& window : model.windows()) {
+        if (window.start == rise.window)
+          back = rise.window - guard - model.entry_back(window, LOOKAHEAD_ENTRIES);
+      }
+      table += " " + std::to_string(back) + ":" + std::to_string(rise.late);
+      if (rise.late != 0) {
+        h.error(what + ": by the rule HOLD for the window at " + std::to_string(rise.window) +
+                " ns rises " + std::to_string(rise.late) + " edges after H, so the list is not the "
+                "one intended");
+      }
+      if (!rise.seen) {
+        table += "/none";
+        if (++failures <= MESSAGE_LIMIT)
+          h.error(what + ": no HOLD rise before the window at " + std::to_string(rise.window) + " ns");
+        continue;
+      }
+      table += "/" + std::to_string(rise.offset);
+      if (rise.offset < -1 || rise.offset > 1 || rise.rises != 1) {
+        if (++failures <= MESSAGE_LIMIT) {
+          h.error(what + ": HOLD for the window at " + std::to_string(rise.window) + " ns rose " +
+                  std::to_string(rise.offset) + " edges after the edge at which H is reached (" +
+                  std::to_string(rise.rises) + " rises)");
+        }
+      }
+    }
+    unsigned changes = check_gates_and_falls(h, ZERO_PORT, model, from_edge, to_edge, what, &failures);
+    std::printf("%s: %zu windows; entry k - 8 before H (ns):edges after H by the rule/edges "
+                "seen after H:%s; %u gate changes and HOLD falls checked, %u failures\n",
+                what.c_str(), rises.size(), table.c_str(), changes, failures);
+    if (rises.size() != ZERO_AHEAD_CYCLES)
+      h.error(what + ": " + std::to_string(rises.size()) + " windows checked, not " +
+              std::to_string(ZERO_AHEAD_CYCLES));
+    h.run_ns(500);
+  }
+  return h.errors() == 0;
+}
+
+// A list whose three entries all have an interval of zero, armed with cycle times of 500 and
+// 3,000 ns. The banks must swap at the base time: RUNNING and the switchover event in the
+// first reads after it, the administrative bank open to entry writes, and the gates and HOLD
+// untouched by the new list.
+bool test_gate_zero_list(Harness& h) {
+  const std::string test = "gate zero list";
+  if (!bring_up_stations(h, false)) return false;
+  if (!trace_present(h)) return false;
+  const uint32_t status_address = sched(KT_SCHED_GATE_STATUS(ZERO_PORT));
+  GclModel model;
+  h.write(sched(KT_SCHED_GATE_DEFAULT(ZERO_PORT)), ZERO_DEFAULT);
+  model.set_default(ptp_ns(h), ZERO_DEFAULT);
+  for (uint64_t cycle : {500u, 3000u}) {
+    std::string what = test + ", cycle " + std::to_string(cycle) + " ns";
+    h.write(KT_WINDOW_HOST + KT_HOST_IRQ_STATUS, 0xFFFFFFFFu);
+    uint32_t bank = h.read(status_address) & KT_SCHED_GATE_STATUS_OPER_BANK;
+    GateList list;
+    list.entries = {entry(0x0F, GateOp::SetGates, 0), entry(0xF0, GateOp::SetAndHold, 0),
+                    entry(0x33, GateOp::SetAndRelease, 0)};
+    list.cycle = cycle;
+    arm_zero_list(h, what, list);
+    model.switchover(list);
+
+    run_to(h, list.base - 2000);
+    uint64_t from_edge = h.core_cycles();
+    run_to(h, list.base - 100);
+    uint32_t before = h.read(status_address);
+    if ((before & ARM_FLAGS) != KT_SCHED_GATE_STATUS_ARMED)
+      h.error(what + ": GATE_STATUS 0x" + hex(before) + " just before the base time, not ARMED");
+    run_to(h, list.base + 30);
+    uint32_t after = h.read(status_address);
+    uint32_t irq = regs::irq_status(h);
+    run_to(h, list.base + 3000);
+    uint32_t later = h.read(status_address);
+    uint64_t to_edge = h.core_cycles();
+    uint32_t later_irq = regs::irq_status(h);
+
+    // The administrative bank takes an entry once the list has switched over
+    h.write(sched(KT_SCHED_ENTRY_INDEX(ZERO_PORT)), 0);
+    h.write(sched(KT_SCHED_ENTRY_INTERVAL(ZERO_PORT)), 1000);
+    h.write(sched(KT_SCHED_ENTRY_CTL(ZERO_PORT)), 0xFF);
+    uint32_t written = h.read(status_address);
+    h.write(sched(KT_SCHED_GATE_CTL(ZERO_PORT)), KT_SCHED_GATE_CTL_STOP);
+    model.stop(ptp_ns(h));
+    h.write(status_address, GATE_ERRORS);
+
+    std::printf("%s: GATE_STATUS 0x%08x before the base time, 0x%08x 30 ns and 0x%08x 3 us after "
+                "it, IRQ_STATUS 0x%08x and 0x%08x, 0x%08x after an entry write\n",
+                what.c_str(), before, after, later, irq, later_irq, written);
+    uint32_t want = KT_SCHED_GATE_STATUS_RUNNING | (bank ^ KT_SCHED_GATE_STATUS_OPER_BANK);
+    uint32_t state = ARM_FLAGS | KT_SCHED_GATE_STATUS_OPER_BANK | KT_SCHED_GATE_STATUS_HOLD;
+    const std::pair<uint32_t, const char*> reads[2] = {{after, "30 ns"}, {later, "3 us"}};
+    for (const auto& read : reads) {
+      if ((read.first & state) != want) {
+        h.error(what + ": GATE_STATUS 0x" + hex(read.first) + " " + read.second + " after the base "
+                "time, RUNNING with OPER_BANK 0x" + hex(want & KT_SCHED_GATE_STATUS_OPER_BANK) +
+                " expected");
+      }
+      if (((read.first & KT_SCHED_GATE_STATUS_GATES_MASK) >> KT_SCHED_GATE_STATUS_GATES_SHIFT) !=
+          ZERO_DEFAULT) {
+        h.error(what + ": GATE_STATUS 0x" + hex(read.first) + " " + read.second +
+                " after the base time shows gates other than GATE_DEFAULT");
+      }
+    }
+    if (!(irq & IRQ_SWITCHOVER))
+      h.error(what + ": no switchover event in IRQ_STATUS 0x" + hex(irq) + " after the base time");
+    if (written & KT_SCHED_GATE_STATUS_ERR_BUSY)
+      h.error(what + ": an entry write after the base time was refused with ERR_BUSY");
+
+    // Gates and HOLD of the trace against the model, which has the default throughout
+    model.build(list.base + 4000);
+    unsigned failures = 0;
+    unsigned changes = check_gates_and_falls(h, ZERO_PORT, model, from_edge, to_edge, what, &failures);
+    // The trace keeps a sample at each change, so the one in effect at from_edge and every
+    // later one up to to_edge must hold the default without HOLD
+    unsigned traced = 0;
+    SchedSample first;
+    for (const SchedSample& sample : h.sched_samples(ZERO_PORT)) {
+      if (sample.edge > to_edge) break;
+      if (sample.edge <= from_edge) {
+        first = sample;
+        continue;
+      }
+      ++traced;
+      if ((sample.gates != ZERO_DEFAULT || sample.hold) && ++failures <= MESSAGE_LIMIT) {
+        h.error(what + ": gates 0x" + hex(sample.gates) + (sample.hold ? " with HOLD" : "") +
+                " after edge " + std::to_string(sample.edge) + ", not GATE_DEFAULT 0x" +
+                hex(ZERO_DEFAULT));
+      }
+    }
+    if (first.gates != ZERO_DEFAULT || first.hold)
+      h.error(what + ": gates 0x" + hex(first.gates) + " before the base time, not GATE_DEFAULT");
+    std::printf("%s: gates 0x%02x%s from 2 us before the base time, %u changes of the trace and "
+                "%u of the model up to 3 us after it, %u failures\n",
+                what.c_str(), first.gates, first.hold ? " with HOLD" : "", traced, changes, failures);
+    h.run_ns(500);
+  }
+  return h.errors() == 0;
+}
+
 // TIME UNIT
 
 namespace {

@@ -3054,6 +3054,8 @@ bool test_underrun_gate_lists(Harness& h);
 // HOLD bound and the time unit's two-step and step counts (kt_r2_bound_tests.cpp)
 bool test_hold_bound(Harness& h);
 bool test_hold_bound_zero(Harness& h);
+bool test_hold_zero_ahead(Harness& h);
+bool test_gate_zero_list(Harness& h);
 bool test_time_two_step_full(Harness& h);
 bool test_time_step_uncertain(Harness& h);
 
@@ -3094,6 +3096,8 @@ const std::vector<TestCase>& test_cases() {
       {"underrun_gate_lists", test_underrun_gate_lists},
       {"hold_bound", test_hold_bound},
       {"hold_bound_zero", test_hold_bound_zero},
+      {"hold_zero_ahead", test_hold_zero_ahead},
+      {"gate_zero_list", test_gate_zero_list},
       {"time_two_step_full", test_time_two_step_full},
       {"time_step_uncertain", test_time_step_uncertain},
       {"line_rate_full", [](Harness& h) { return test_line_rate(h, false); }},

@@ -53,6 +53,8 @@ TOP_TESTS += load_refusals load_aligned_starts load_shaped_backlog
 # A pMAC frame behind express frames released port after port, by GATE_DEFAULT and by lists
 TOP_TESTS += underrun_gate_default underrun_gate_lists
 TOP_TESTS += hold_bound hold_bound_zero time_two_step_full time_step_uncertain
+# Gate list entries of interval zero: one ahead of a window's entry, and a list of nothing else
+TOP_TESTS += hold_zero_ahead gate_zero_list
 TOP_TESTS += port_gate port_gate_preempt
 
 # Stream path: identification, the table, gates, SDU filter, meter, masks, copies, the
@@ -64,7 +66,8 @@ TOP_TESTS += $(TOP_STREAM_TESTS)
 
 # Tests that fail on the current design, listed in the README's known issues. They still
 # run, and their failure is reported without failing the target.
-TOP_KNOWN_FAIL := hold_bound_zero underrun_gate_default underrun_gate_lists
+TOP_KNOWN_FAIL := hold_bound_zero underrun_gate_default underrun_gate_lists hold_zero_ahead \
+	gate_zero_list
 
 # More start states: every flop starts at random values drawn from the seed
 TOP_START_SEEDS := 2 3 4 5 6
