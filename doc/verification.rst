@@ -309,9 +309,10 @@ frame each before the traffic of the test starts.
      - Every copy delivered whole with its FCS good, ``TX_UNDERRUNS`` zero on every port,
        every port counter and CPU port counter equal to the model
    * - ``underrun_gate_lists``
-     - The same frames in 16 rounds, released by a one-entry list on every port whose
-       base time lies 1 to 40 ns (drawn anew each round) after the one of the port
-       before, and closed again by ``STOP`` between rounds
+     - The same frames in 20 rounds, released by a list on every port that opens every
+       gate for 2 us and then closes them. Each port's base time lies 1 to 40 ns (drawn
+       anew each round) after the one of the port before, and the next round is armed
+       once every port has switched over
      - The same, and each round's copies all delivered
 
 Counter checks
@@ -1455,7 +1456,8 @@ interval zero (``time_rx_stamps`` left it once every domain locked within 40 us 
 with the clocks 100 ppm off), ``hold_zero_ahead``, in which it rises late where the rule
 gives the edge of ``H``, ``gate_zero_list``, whose list of zero intervals never switches
 over, and ``underrun_gate_default`` and ``underrun_gate_lists``, in which a pMAC frame
-behind express frames underruns its transmit FIFO and is lost. Every other run passes,
+behind express frames underruns its transmit FIFO and is lost (port 2 in the first, 6 of
+20 rounds on ports 0 to 2 in the second, seed 1). Every other run passes,
 and ``smoke`` passes on the start-state seeds 1 to 6 that CI runs.
 
 ``reset_bursts`` (seeds 1 to 7) and ``core_reset_bursts`` (seeds 1 to 3) did not show the

@@ -459,8 +459,8 @@ found by a test, a proof or a reading of the design.
   ports six core cycles apart, port 2 ends the 189-octet class-6 frame after 120 octets
   with /E/, `TX_UNDERRUNS` counts 1 and the frame never arrives.
 - The same frames released by lists whose base times lie 1 to 40 ns apart from port to
-  port (`make test-top`, `underrun_gate_lists`, a known failure): 2 of 16 rounds lose the
-  class-6 frame on one or two ports by an underrun.
+  port (`make test-top`, `underrun_gate_lists`, a known failure): 6 of 20 rounds lose the
+  class-6 frame on one to three of ports 0 to 2 by an underrun.
 - HOLD is late behind an entry of interval zero just ahead of the window's entry also where
   entry ``k - 8`` starts at least 16.7 ns before ``H`` (`make test-top`, `hold_zero_ahead`,
   a known failure): with entries 2 to 8 of 15 ns, a zero entry and the window, HOLD rises
