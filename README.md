@@ -333,8 +333,8 @@ found by a test, a proof or a reading of the design.
   entries start between 16.7 ns before ``H`` and the window. With more, it rises six core
   cycles after the eighth entry before the window's SET_AND_HOLD entry takes effect
   (`make test-sched_gcl` hold_bound, hold_past). A third entry within one core cycle takes
-  effect one edge late, HOLD can stay high one cycle after a one-cycle window, and a list whose intervals
-  are all zero never switches over. A step of the PTP time stops the lists, and software
+  effect one edge late, and HOLD can stay high one cycle after a one-cycle window. A step
+  of the PTP time stops the lists, and software
   arms them again. The unit testbench of the gate lists and its model were written
   together from the specification. The top-level gate tests and their model were written
   apart from the RTL.
@@ -469,7 +469,9 @@ found by a test, a proof or a reading of the design.
 - A list whose intervals are all zero is armed but never switches over (`make test-top`,
   `gate_zero_list`, a known failure): with cycle times of 500 and 3,000 ns, `GATE_STATUS`
   still reads `ARMED` 3 us after the base time, no switchover event is raised, and an entry
-  write is refused with `ERR_BUSY` until `STOP`.
+  write is refused with `ERR_BUSY` until `STOP`. `doc/sched.rst` describes this behavior
+  under the lookahead, against its own rules that the banks swap at the base time and that
+  such an arming is accepted.
 - The count of two-step frames that find the transmit tag queue full is checked at the top
   level only at zero (`time_two_step_full`). By the latencies of `doc/tx_mm.rst` a flagged
   frame's tag waits at most about 140 ns and flagged frames on the pins are at least
