@@ -620,10 +620,12 @@ read edge -2 to +47 core cycles.
    * - ``gate_zero_list``
      - A list of three entries of interval zero (one of them SET_AND_HOLD) on port 1,
        ``GATE_DEFAULT`` 0xA5, armed 8 us ahead with cycle times of 500 and 3,000 ns, an
-       entry write 3 us after the base time, then ``STOP``
-     - ``ARMED`` 100 ns before the base time, ``RUNNING`` with the other ``OPER_BANK`` 30 ns
-       and 3 us after it, the switchover event, the entry write taken without ``ERR_BUSY``,
-       the gates at 0xA5 and HOLD low throughout
+       entry write 3 us after the base time, then ``STOP``. Ahead of them a list with an
+       entry of 1,000 ns gives the edge at which ``irq`` rises after a switchover.
+     - ``ARMED`` 300 ns before the base time, ``irq`` from the switchover event at the
+       reference list's edge (one edge either way), ``RUNNING`` with the other
+       ``OPER_BANK`` 150 ns and 3 us after the base time, the entry write taken without
+       ``ERR_BUSY``, the gates at 0xA5 and HOLD low throughout
    * - ``shaper_rates``
      - Two shapers of one port (2 and 3 Gb/s) with their classes backlogged beside
        best-effort traffic

@@ -505,6 +505,24 @@ void arm_zero_list(Harness& h, const std::string& what, GateList& list) {
     h.error(what + ": list not armed, GATE_STATUS 0x" + hex(status));
 }
 
+// Steps edge by edge from before the base time until irq rises, at most 150 ns past it.
+// Returns the edge at which it was first seen high less the edge that reaches the base
+// time, or INT64_MIN if it stayed low.
+int64_t irq_rise(Harness& h, uint64_t base) {
+  uint64_t from_edge = h.core_cycles();
+  uint64_t seen = 0;
+  while (!h.stopped() && ptp_ns(h) < base + 150) {
+    h.run_ns(1);
+    if (h.top()->irq) {
+      seen = h.core_cycles();
+      break;
+    }
+  }
+  if (seen == 0) return INT64_MIN;
+  uint64_t reach = reach_edge(h.time_model().clock(), ns_units(base), from_edge, h.core_cycles());
+  return static_cast<int64_t>(seen) - static_cast<int64_t>(reach);
+}
+
 }  // namespace
 
 // The window's SET_AND_HOLD entry follows an entry of interval zero, and entry k - 8, counting
@@ -589,6 +607,29 @@ bool test_gate_zero_list(Harness& h) {
   GclModel model;
   h.write(sched(KT_SCHED_GATE_DEFAULT(ZERO_PORT)), ZERO_DEFAULT);
   model.set_default(ptp_ns(h), ZERO_DEFAULT);
+  regs::irq_enable(h, IRQ_SWITCHOVER);
+
+  // The edge at which irq rises after the switchover of a list with an entry that is not
+  // zero, which the zero lists must meet
+  h.write(KT_WINDOW_HOST + KT_HOST_IRQ_STATUS, 0xFFFFFFFFu);
+  GateList reference;
+  reference.entries = {entry(0x3C, GateOp::SetGates, 1000)};
+  reference.cycle = 1000;
+  arm_zero_list(h, test + ", reference list", reference);
+  model.switchover(reference);
+  run_to(h, reference.base - 300);
+  int64_t reference_irq = irq_rise(h, reference.base);
+  h.write(sched(KT_SCHED_GATE_CTL(ZERO_PORT)), KT_SCHED_GATE_CTL_STOP);
+  model.stop(ptp_ns(h));
+  if (reference_irq == INT64_MIN) {
+    h.error(test + ": irq did not rise after the switchover of a list with an entry of 1,000 ns");
+    return false;
+  }
+  std::printf("%s: irq rose %lld edges after the edge that reaches the base time of a list "
+              "with an entry of 1,000 ns\n",
+              test.c_str(), static_cast<long long>(reference_irq));
+  h.run_ns(500);
+
   for (uint64_t cycle : {500u, 3000u}) {
     std::string what = test + ", cycle " + std::to_string(cycle) + " ns";
     h.write(KT_WINDOW_HOST + KT_HOST_IRQ_STATUS, 0xFFFFFFFFu);
@@ -602,11 +643,17 @@ bool test_gate_zero_list(Harness& h) {
 
     run_to(h, list.base - 2000);
     uint64_t from_edge = h.core_cycles();
-    run_to(h, list.base - 100);
+    run_to(h, list.base - 300);
     uint32_t before = h.read(status_address);
     if ((before & ARM_FLAGS) != KT_SCHED_GATE_STATUS_ARMED)
       h.error(what + ": GATE_STATUS 0x" + hex(before) + " just before the base time, not ARMED");
-    run_to(h, list.base + 30);
+    int64_t irq_edge = irq_rise(h, list.base);
+    if (irq_edge == INT64_MIN) {
+      h.error(what + ": irq still low 150 ns after the base time");
+    } else if (irq_edge < reference_irq - 1 || irq_edge > reference_irq + 1) {
+      h.error(what + ": irq rose " + std::to_string(irq_edge) + " edges after the edge that "
+              "reaches the base time, the reference list " + std::to_string(reference_irq));
+    }
     uint32_t after = h.read(status_address);
     uint32_t irq = regs::irq_status(h);
     run_to(h, list.base + 3000);
@@ -623,12 +670,12 @@ bool test_gate_zero_list(Harness& h) {
     model.stop(ptp_ns(h));
     h.write(status_address, GATE_ERRORS);
 
-    std::printf("%s: GATE_STATUS 0x%08x before the base time, 0x%08x 30 ns and 0x%08x 3 us after "
-                "it, IRQ_STATUS 0x%08x and 0x%08x, 0x%08x after an entry write\n",
+    std::printf("%s: GATE_STATUS 0x%08x before the base time, 0x%08x 150 ns and 0x%08x 3 us "
+                "after it, IRQ_STATUS 0x%08x and 0x%08x, 0x%08x after an entry write\n",
                 what.c_str(), before, after, later, irq, later_irq, written);
     uint32_t want = KT_SCHED_GATE_STATUS_RUNNING | (bank ^ KT_SCHED_GATE_STATUS_OPER_BANK);
     uint32_t state = ARM_FLAGS | KT_SCHED_GATE_STATUS_OPER_BANK | KT_SCHED_GATE_STATUS_HOLD;
-    const std::pair<uint32_t, const char*> reads[2] = {{after, "30 ns"}, {later, "3 us"}};
+    const std::pair<uint32_t, const char*> reads[2] = {{after, "150 ns"}, {later, "3 us"}};
     for (const auto& read : reads) {
       if ((read.first & state) != want) {
         h.error(what + ": GATE_STATUS 0x" + hex(read.first) + " " + read.second + " after the base "
