@@ -1458,8 +1458,9 @@ interval zero (``time_rx_stamps`` left it once every domain locked within 40 us 
 with the clocks 100 ppm off), ``hold_zero_ahead``, in which it rises late where the rule
 gives the edge of ``H``, ``gate_zero_list``, whose list of zero intervals never switches
 over, and ``underrun_gate_default`` and ``underrun_gate_lists``, in which a pMAC frame
-behind express frames underruns its transmit FIFO and is lost (port 2 in the first, 6 of
-20 rounds on ports 0 to 2 in the second, seed 1). Every other run passes,
+behind express frames underruns its transmit FIFO and is lost (port 2 in the first on
+seeds 1 to 4, and 6, 6, 8 and 7 of 20 rounds on ports 0 to 2 in the second on seeds 1 to
+4). Every other run passes,
 and ``smoke`` passes on the start-state seeds 1 to 6 that CI runs.
 
 ``reset_bursts`` (seeds 1 to 7) and ``core_reset_bursts`` (seeds 1 to 3) did not show the

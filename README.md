@@ -452,7 +452,9 @@ found by a test, a proof or a reading of the design.
   finds entry ``k - 8``, whose start decides when HOLD rises. An entry of interval zero
   just before the window's SET_AND_HOLD entry still delays the rise, by three and two core
   cycles where entry ``k - 8`` starts 17 and 20 ns before ``H``, so HOLD is late with seven
-  entries in the span.
+  entries in the span. `hold_zero_ahead` (a known failure) runs one list of that kind alone,
+  with entries 2 to 8 of 15 ns ahead of the zero entry, and HOLD rises 3 core cycles after
+  ``H`` in every cycle with a guard band of 288 ns and 1 to 2 with 285 ns.
 - A pMAC frame started behind express cell reads can run its transmit FIFO dry and is lost
   (`make test-top`, `underrun_gate_default`, a known failure): with preemption not active,
   four CPU frames queued behind closed gates on every port and `GATE_DEFAULT` opening the
@@ -460,12 +462,8 @@ found by a test, a proof or a reading of the design.
   with /E/, `TX_UNDERRUNS` counts 1 and the frame never arrives.
 - The same frames released by lists whose base times lie 1 to 40 ns apart from port to
   port (`make test-top`, `underrun_gate_lists`, a known failure): 6 of 20 rounds lose the
-  class-6 frame on one to three of ports 0 to 2 by an underrun.
-- HOLD is late behind an entry of interval zero just ahead of the window's entry also where
-  entry ``k - 8`` starts at least 16.7 ns before ``H`` (`make test-top`, `hold_zero_ahead`,
-  a known failure): with entries 2 to 8 of 15 ns, a zero entry and the window, HOLD rises
-  3 core cycles after ``H`` in every cycle with a guard band of 288 ns (entry ``k - 8`` 17 ns
-  ahead) and 1 to 2 with 285 ns (20 ns ahead).
+  class-6 frame on one to three of ports 0 to 2 by an underrun (6 to 8 of 20 on seeds 1
+  to 4).
 - A list whose intervals are all zero is armed but never switches over (`make test-top`,
   `gate_zero_list`, a known failure): with cycle times of 500 and 3,000 ns, `GATE_STATUS`
   still reads `ARMED` 3 us after the base time, no switchover event is raised, and an entry
