@@ -857,7 +857,7 @@ undoes each one with a second step after its mark and takes no frame in between.
    * - ``hold_zero_ahead``
      - Fails: HOLD rose 3 edges after ``H`` in all 4 cycles with 288 ns, and 2, 1, 2 and 2
        edges after it with 285 ns. 96 gate changes and HOLD falls, 0 off
-     - 18 s
+     - 11 s
    * - ``time_two_step_full``
      - 43 flagged frames, 37 entries, 6 frames dropped at the reset, one frame cut, the
        model allows 0 and ``TWO_STEP_MISSED`` reads 0
@@ -1460,7 +1460,9 @@ gives the edge of ``H``, ``gate_zero_list``, whose list of zero intervals never 
 over, and ``underrun_gate_default`` and ``underrun_gate_lists``, in which a pMAC frame
 behind express frames underruns its transmit FIFO and is lost (port 2 in the first on
 seeds 1 to 4, and 6, 6, 8 and 7 of 20 rounds on ports 0 to 2 in the second on seeds 1 to
-4). Every other run passes,
+4). In the coverage build of ``make test-top``, ``hold_zero_ahead``, ``gate_zero_list``,
+``underrun_gate_default`` and ``underrun_gate_lists`` take 11, 10, 11 and 23 s of
+processor time. Every other run passes,
 and ``smoke`` passes on the start-state seeds 1 to 6 that CI runs.
 
 ``reset_bursts`` (seeds 1 to 7) and ``core_reset_bursts`` (seeds 1 to 3) did not show the
