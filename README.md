@@ -336,8 +336,8 @@ found by a test, a proof or a reading of the design.
   entries start between 16.7 ns before ``H`` and the window. With more, it rises six core
   cycles after the eighth entry before the window's SET_AND_HOLD entry takes effect
   (`make test-sched_gcl` hold_bound, hold_past). A third entry within one core cycle takes
-  effect one edge late, HOLD can stay high one cycle after a one-cycle window, and a list whose intervals
-  are all zero never switches over. A step of the PTP time stops the lists, and software
+  effect one edge late, and HOLD can stay high one cycle after a one-cycle window. A step
+  of the PTP time stops the lists, and software
   arms them again. The unit testbench of the gate lists and its model were written
   together from the specification. The top-level gate tests and their model were written
   apart from the RTL.
@@ -455,7 +455,9 @@ found by a test, a proof or a reading of the design.
   finds entry ``k - 8``, whose start decides when HOLD rises. An entry of interval zero
   just before the window's SET_AND_HOLD entry still delays the rise, by three and two core
   cycles where entry ``k - 8`` starts 17 and 20 ns before ``H``, so HOLD is late with seven
-  entries in the span.
+  entries in the span. `hold_zero_ahead` (a known failure) runs one list of that kind alone,
+  with entries 2 to 8 of 15 ns ahead of the zero entry, and HOLD rises 3 core cycles after
+  ``H`` in every cycle with a guard band of 288 ns and 1 to 2 with 285 ns.
 - Started frames: the read arbiter serves the reads of a started frame that runs short of
   cells ahead of express reads, and `doc/bm_egress.rst` bounds their wait at two to eight
   ports against the time the held cells last on the wire. By reasoning, with
@@ -466,6 +468,12 @@ found by a test, a proof or a reading of the design.
   arbiter's urgent level. In the egress block's unit synthesis the path from the readers to
   `rd_bank_next` keeps 28 ps, 50 ps less than before, so the buffer manager's 131 ps at
   full size may shrink.
+- A list whose intervals are all zero is armed but never switches over (`make test-top`,
+  `gate_zero_list`, a known failure): with cycle times of 500 and 3,000 ns, `GATE_STATUS`
+  still reads `ARMED` 3 us after the base time, no switchover event is raised, and an entry
+  write is refused with `ERR_BUSY` until `STOP`. `doc/sched.rst` describes this behavior
+  under the lookahead, against its own rules that the banks swap at the base time and that
+  such an arming is accepted.
 - The count of two-step frames that find the transmit tag queue full is checked at the top
   level only at zero (`time_two_step_full`). By the latencies of `doc/tx_mm.rst` a flagged
   frame's tag waits at most about 140 ns and flagged frames on the pins are at least
