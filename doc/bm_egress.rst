@@ -344,6 +344,9 @@ measured at six ports (``make test-top``, ``latency``), that gives 481 ns agains
 ports only. In the latency test every egress is busy with started preemptable frames, whose
 urgent reads come at one per port in about 18 cycles.
 
+Start loop
+~~~~~~~~~~
+
 The loop from a frame's ``start`` to the next frame's first two cells at the sink (pop,
 ``stream_want``, pick, peek and reads) must stay under the 24 core cycles of a 64-octet
 frame on the wire. With a backlogged queue and a sink that starts at once, the
@@ -358,7 +361,8 @@ least one minimum frame later, so at most ``NUM_PORTS`` port streams and the CPU
 start together. The CPU stream is served last, and it has no wire. The port streams'
 loop is thus at most ``12 + NUM_PORTS - 1`` cycles for 64-octet frames, 17 at six ports
 and 19 at eight. A drain's pops are not covered by this bound, because a drained frame pops
-at its pick and lower streams are served first.
+at its pick and lower streams are served first. Reads of other streams at a higher level of
+the arbiter that meet the loop's reads add one cycle each.
 
 .. list-table::
    :header-rows: 1
