@@ -112,7 +112,7 @@ design review with its cases in `doc/design_review.rst`.
 | Strict priority, two backlogged classes of one- and two-cell frames on one stream | no lower-class frame between two higher-class frames | none over 120 and 160 frames, express and preemptable | `make test-top` (strict_two_classes) |
 | Start of a frame to the next frame's first two cells in the transmit MAC Merge | 24 core cycles | 12 cycles for 64-octet frames, 17 for 128-octet frames. With one start per port and the CPU's in one cycle, 17 cycles at six ports and 19 at eight. With every stream starting at once, 23 at six ports and 27 at eight (known issue) | `make test-bm` (start_loop, start_aligned_ports, start_aligned) |
 | Frames truncated with six ports at line rate in and out and sinks refusing half the frames | none | none, 1,074 refusals for 900 frames | `make test-bm` (refuse_line_rate) |
-| Frames lost to a transmit underrun, a multicast pMAC frame started behind the express fetches of other ports, gates opened by `GATE_DEFAULT` six cycles apart or by lists 1 to 40 ns apart, preemption not active | zero loss | none, `TX_UNDERRUNS` 0 on every port, in one run and 16 rounds | `make test-top` (underrun_gate_default, underrun_gate_lists) |
+| Frames lost to a transmit underrun, a multicast pMAC frame started behind the express fetches of other ports, gates opened by `GATE_DEFAULT` six cycles apart or by lists 1 to 40 ns apart, preemption not active | zero loss | none, `TX_UNDERRUNS` 0 on every port, in one run and 20 rounds | `make test-top` (underrun_gate_default, underrun_gate_lists) |
 | Reads of started multicast pMAC frames while the express streams of every other port request a read in every cycle | no underrun | none at six and at eight ports | `make test-bm` (urgent_multicast) |
 | Egress block of the buffer manager with the urgent read level, 4,096 cells, slack by the layout estimate | 2,778 ps clock met | met, 28 ps to spare on the path from the readers to `rd_bank_next` (78 ps before the urgent level) | `make pnr-synth-kt_bm_egress` (outside CI) |
 | Frames lost or truncated, six ports at line rate in with a gate list and two shapers per port, express frames among the others | zero loss | none, 37 refusals at the start check for 384 frames, none of the express class, and a held frame refused exactly once on each of two ports | `make test-top` (load_refusals) |
