@@ -157,6 +157,7 @@ module kt_bm_egress #(
 
   // READERS
   logic    [NUM_STREAMS-1:0] reader_request;
+  logic    [NUM_STREAMS-1:0] reader_urgent;
   logic    [NUM_STREAMS-1:0] reader_grant;
   logic    [NUM_STREAMS-1:0] reader_abort;
   logic    [NUM_STREAMS-1:0] reader_in_flight;
@@ -251,6 +252,7 @@ module kt_bm_egress #(
         .pop_grant       (pop_grant[stream]),
         .request         (reader_request[stream]),
         .request_data    (reader_data[stream]),
+        .request_urgent  (reader_urgent[stream]),
         .request_cell    (reader_request_cell[stream]),
         .grant           (reader_grant[stream]),
         .read_cell       (reader_cell[stream]),
@@ -311,15 +313,16 @@ module kt_bm_egress #(
       .NUM_STREAMS(NUM_STREAMS),
       .NUM_BANKS  (NUM_BANKS)
   ) u_arbiter (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .request     (reader_request),
-      .request_bank(reader_bank),
-      .hold        (free_hold),
-      .grant_valid (grant_valid),
-      .grant_index (grant_index),
-      .grant       (reader_grant),
-      .next_bank   (rd_bank_next)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .request       (reader_request),
+      .request_urgent(reader_urgent),
+      .request_bank  (reader_bank),
+      .hold          (free_hold),
+      .grant_valid   (grant_valid),
+      .grant_index   (grant_index),
+      .grant         (reader_grant),
+      .next_bank     (rd_bank_next)
   );
 
   // P0 ISSUE
@@ -386,8 +389,9 @@ module kt_bm_egress #(
   // FREES AND RELEASES OF HELD CELLS
   // A unicast cell read while its frame was tentative is freed and released in a cycle when
   // no counted read is in P2, which leaves both outputs idle. When P1 and P2 both hold
-  // counted reads and P0 holds a read, the arbiter skips a grant so that a gap comes. P0 is
-  // not asked whether its read is counted, to keep the read mux off the arbiter's path.
+  // counted reads and P0 holds a read, the arbiter grants only an urgent read, so that a gap
+  // comes unless one waits. P0 is not asked whether its read is counted, to keep the read
+  // mux off the arbiter's path.
   logic                   p2_counted;
   logic                   free_slot;
   logic                   free_merge;

@@ -46,6 +46,7 @@ module kt_fv_eg_reader #(
   logic                 pop_grant;
   logic                 request;
   logic                 request_data;
+  logic                 request_urgent;
   cell_t                request_cell;
   logic                 grant;
   cell_t                read_cell;
@@ -96,6 +97,7 @@ module kt_fv_eg_reader #(
       .pop_grant       (pop_grant),
       .request         (request),
       .request_data    (request_data),
+      .request_urgent  (request_urgent),
       .request_cell    (request_cell),
       .grant           (grant),
       .read_cell       (read_cell),
@@ -466,6 +468,12 @@ module kt_fv_eg_reader #(
       end
       assert final (held_count_q <= 3'(HELD));
       assert final (release_count_q <= held_count_q);
+
+      // an urgent request is one of the reader's requests, and never a drain
+      if (request_urgent) begin
+        assert final (request);
+        assert final (!drain_q);
+      end
     end
   end
 
@@ -523,6 +531,9 @@ module kt_fv_eg_reader #(
   a_held_range :
   assert property (@(posedge clk) disable iff (first_q)
       (held_count_q <= 3'(HELD)) && (release_count_q <= held_count_q));
+
+  a_urgent_request :
+  assert property (@(posedge clk) disable iff (first_q) request_urgent |-> request && !drain_q);
 `endif
 
   // COVERAGE

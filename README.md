@@ -112,6 +112,9 @@ design review with its cases in `doc/design_review.rst`.
 | Strict priority, two backlogged classes of one- and two-cell frames on one stream | no lower-class frame between two higher-class frames | none over 120 and 160 frames, express and preemptable | `make test-top` (strict_two_classes) |
 | Start of a frame to the next frame's first two cells in the transmit MAC Merge | 24 core cycles | 12 cycles for 64-octet frames, 17 for 128-octet frames. With one start per port and the CPU's in one cycle, 17 cycles at six ports and 19 at eight. With every stream starting at once, 23 at six ports and 27 at eight (known issue) | `make test-bm` (start_loop, start_aligned_ports, start_aligned) |
 | Frames truncated with six ports at line rate in and out and sinks refusing half the frames | none | none, 1,074 refusals for 900 frames | `make test-bm` (refuse_line_rate) |
+| Frames lost to a transmit underrun, a multicast pMAC frame started behind the express fetches of other ports, gates opened by `GATE_DEFAULT` six cycles apart or by lists 1 to 40 ns apart, preemption not active | zero loss | none, `TX_UNDERRUNS` 0 on every port, in one run and 20 rounds | `make test-top` (underrun_gate_default, underrun_gate_lists) |
+| Reads of started multicast pMAC frames while the express streams of every other port request a read in every cycle | no underrun | none at six and at eight ports | `make test-bm` (urgent_multicast) |
+| Egress block of the buffer manager with the urgent read level, 4,096 cells, slack by the layout estimate | 2,778 ps clock met | met, 28 ps to spare on the path from the readers to `rd_bank_next` (78 ps before the urgent level) | `make pnr-synth-kt_bm_egress` (outside CI) |
 | Frames lost or truncated, six ports at line rate in with a gate list and two shapers per port, express frames among the others | zero loss | none, 37 refusals at the start check for 384 frames, none of the express class, and a held frame refused exactly once on each of two ports | `make test-top` (load_refusals) |
 | 64-octet frames at line rate with the starts of all six ports aligned | zero loss, line rate out | none lost, 200 rounds of six starts, every start 67.2 ns after the one before | `make test-top` (load_aligned_starts) |
 | Frames of a backlogged shaped class refused for their credit | none | none of 60 on two ports, express and preemptable | `make test-top` (load_shaped_backlog) |
@@ -333,8 +336,8 @@ found by a test, a proof or a reading of the design.
   entries start between 16.7 ns before ``H`` and the window. With more, it rises six core
   cycles after the eighth entry before the window's SET_AND_HOLD entry takes effect
   (`make test-sched_gcl` hold_bound, hold_past). A third entry within one core cycle takes
-  effect one edge late, HOLD can stay high one cycle after a one-cycle window, and a list whose intervals
-  are all zero never switches over. A step of the PTP time stops the lists, and software
+  effect one edge late, and HOLD can stay high one cycle after a one-cycle window. A step
+  of the PTP time stops the lists, and software
   arms them again. The unit testbench of the gate lists and its model were written
   together from the specification. The top-level gate tests and their model were written
   apart from the RTL.
@@ -465,8 +468,8 @@ found by a test, a proof or a reading of the design.
   (10, 27 and 43), see `doc/mutants.rst`.
 - The six link partners and the switch's expected values share one C++ MAC Merge model,
   so a misreading of IEEE 802.3br in it would pass on both sides of every link.
-- Not reachable from the ports, so tested only in the unit testbenches: transmit underrun
-  (`make test-tx_mm`) and the CPU stream's abort beat (`make test-host`). The FIFO fault
+- Not reachable from the ports, so tested only in the unit testbench: the CPU stream's
+  abort beat (`make test-host`). The FIFO fault
   that the earlier handshake had was not reproduced by the top-level reset burst tests,
   which at the ports cannot push words within a few edges of a second read-side reset.
 - HOLD with an entry of interval zero ahead of a window (`make test-top`, `hold_bound_zero`,
@@ -474,7 +477,25 @@ found by a test, a proof or a reading of the design.
   finds entry ``k - 8``, whose start decides when HOLD rises. An entry of interval zero
   just before the window's SET_AND_HOLD entry still delays the rise, by three and two core
   cycles where entry ``k - 8`` starts 17 and 20 ns before ``H``, so HOLD is late with seven
-  entries in the span.
+  entries in the span. `hold_zero_ahead` (a known failure) runs one list of that kind alone,
+  with entries 2 to 8 of 15 ns ahead of the zero entry, and HOLD rises 3 core cycles after
+  ``H`` in every cycle with a guard band of 288 ns and 1 to 2 with 285 ns.
+- Started frames: the read arbiter serves the reads of a started frame that runs short of
+  cells ahead of express reads, and `doc/bm_egress.rst` bounds their wait at two to eight
+  ports against the time the held cells last on the wire. By reasoning, with
+  preemption active, a pMAC frame cut before its count-only reads are done is not covered
+  by that bound. The delay that the urgent reads add to an express frame is bounded only on
+  paper (481 ns with the 306.2 ns measured at six ports, 586 ns at eight ports, where the
+  latency test does not run). The full-size synthesis has not been run again with the
+  arbiter's urgent level. In the egress block's unit synthesis the path from the readers to
+  `rd_bank_next` keeps 28 ps, 50 ps less than before, so the buffer manager's 131 ps at
+  full size may shrink.
+- A list whose intervals are all zero is armed but never switches over (`make test-top`,
+  `gate_zero_list`, a known failure): with cycle times of 500 and 3,000 ns, `GATE_STATUS`
+  still reads `ARMED` 3 us after the base time, no switchover event is raised, and an entry
+  write is refused with `ERR_BUSY` until `STOP`. `doc/sched.rst` describes this behavior
+  under the lookahead, against its own rules that the banks swap at the base time and that
+  such an arming is accepted.
 - The count of two-step frames that find the transmit tag queue full is checked at the top
   level only at zero (`time_two_step_full`). By the latencies of `doc/tx_mm.rst` a flagged
   frame's tag waits at most about 140 ns and flagged frames on the pins are at least
