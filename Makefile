@@ -7,12 +7,32 @@ VERILATOR := verilator
 SLANG := slang
 JOBS ?= $(shell nproc)
 
+# Builds must not add compile jobs to the slots that a parallel make already fills. There,
+# a Verilator build takes its jobs from make's job server (BUILD_JOBS), and a simulator
+# build, whose compiler's make would otherwise run a job per core, takes one (SIM_JOBS).
+# Only a serial make gives a build -j $(JOBS).
+BUILD_JOBS := $(if $(filter -j%,$(MAKEFLAGS)),,-j $(JOBS))
+SIM_JOBS := -j $(if $(filter -j%,$(MAKEFLAGS)),1,$(JOBS))
+
+# C++ OBJECT CACHE
+# Builds of one run share their compiled objects where ccache is installed: the simulator's
+# library that every coverage build compiles with the same flags, and the unchanged files of
+# a mutant's copy. The cache lives in the build folder, so it needs no HOME. A mutant's make
+# inherits the cache and the root of the make above it, so the copy's paths hash as the
+# tree's own.
+ifneq ($(shell command -v ccache),)
+OBJCACHE ?= ccache
+CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+CCACHE_BASEDIR ?= $(CURDIR)
+export OBJCACHE CCACHE_DIR CCACHE_BASEDIR
+endif
+
 include tools/flow.mk
 include tools/synth.mk
 include tools/pnr.mk
 
 VERILATE_FLAGS := --assert --timing -Wall -Wno-fatal -O2 --x-assign unique --x-initial unique \
-	-CFLAGS "-O2" -j $(JOBS)
+	-CFLAGS "-O2" $(SIM_JOBS)
 
 TEST_TARGETS :=
 LINT_TARGETS :=

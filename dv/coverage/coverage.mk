@@ -14,7 +14,7 @@ COV_DAT := $(COV_BUILD)/dat
 # registers every coverage point, gets -O0. Functions are split and the files are not
 # grouped, so they compile in parallel. The top-level runs, which make most of CI's
 # processor time, took a quarter less time at -O2 than at -O1, for no more compile time.
-COV_VERILATE_FLAGS := $(filter-out -CFLAGS "-O2",$(VERILATE_FLAGS))
+COV_VERILATE_FLAGS := $(filter-out -CFLAGS "-O2" $(SIM_JOBS),$(VERILATE_FLAGS)) $(BUILD_JOBS)
 COV_FLAGS := $(COV_VERILATE_FLAGS) $(COV_DIR)/kt_cov.vlt --coverage-line --coverage-user \
 	--output-split 5000 --output-split-cfuncs 1000 --output-groups 0 \
 	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2"

@@ -61,8 +61,9 @@ def run(row, root, seconds):
                        if name not in ("MAKEFLAGS", "MFLAGS")}
         environment["KT_FIRST_FAIL"] = "1"
         # Top-level runs use the simulator build, which compiles in about an eighth of the time
-        # of the coverage build that CI's own runs use.
-        process = subprocess.Popen(["make", "-C", str(work), row["test"], "JOBS=2",
+        # of the coverage build that CI's own runs use. Its builds take one job, the slot
+        # that the row holds.
+        process = subprocess.Popen(["make", "-C", str(work), row["test"], "JOBS=1",
                                     "TOP_SIM=plain"],
                                    stdout=handle, stderr=subprocess.STDOUT, env=environment,
                                    start_new_session=True)

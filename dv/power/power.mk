@@ -38,7 +38,7 @@ $(POWER_BUILD)/flops.txt: $(POWER_BUILD)/tree/Vkt_switch.tree.json $(POWER_DIR)/
 # builds. The bound checkers are left out to shorten the build, and test-top runs them on
 # the same kinds of traffic. A flop wider than the width limit would get no points, and the
 # report fails on it.
-POWER_FLAGS := $(filter-out -CFLAGS "-O2",$(VERILATE_FLAGS)) --coverage-toggle \
+POWER_FLAGS := $(filter-out -CFLAGS "-O2" $(SIM_JOBS),$(VERILATE_FLAGS)) $(BUILD_JOBS) --coverage-toggle \
 	--coverage-max-width 8192 --output-split 50000 --output-split-cfuncs 1000 \
 	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
 
