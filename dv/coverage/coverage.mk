@@ -11,12 +11,14 @@ COV_DAT := $(COV_BUILD)/dat
 # The -O2 that the common flags pass to the compiler comes after OPT_FAST and OPT_SLOW on
 # its command line and would override both, so it is left out here. The code that runs
 # every cycle and the simulator's own library get -O2, and the code that runs once, which
-# registers every coverage point, gets -O0. Functions are split and the files are not
-# grouped, so they compile in parallel. The top-level runs, which make most of CI's
+# registers every coverage point, gets -O0. The top-level runs, which make most of CI's
 # processor time, took a quarter less time at -O2 than at -O1, for no more compile time.
+# Every generated file loads a precompiled header of 80 to 100 MB, at about 0.4 s of
+# processor time each, so files are split only at 50,000 statements. Functions are split
+# at 1,000, and the files are not grouped, so they still compile in parallel.
 COV_VERILATE_FLAGS := $(filter-out -CFLAGS "-O2" $(SIM_JOBS),$(VERILATE_FLAGS)) $(BUILD_JOBS)
 COV_FLAGS := $(COV_VERILATE_FLAGS) $(COV_DIR)/kt_cov.vlt --coverage-line --coverage-user \
-	--output-split 5000 --output-split-cfuncs 1000 --output-groups 0 \
+	--output-split 50000 --output-split-cfuncs 1000 --output-groups 0 \
 	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2"
 
 # C++ harnesses own their context, so a bound final block writes their counts
