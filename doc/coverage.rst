@@ -118,10 +118,13 @@ that run once. The earlier flow meant to compile those at ``-O0`` with ``OPT_SLO
 the ``-CFLAGS "-O2"`` of the common Verilator flags lands after ``OPT_SLOW`` on the
 compiler's command line, so everything was still compiled at ``-O2`` and the build did not
 finish. The coverage builds now drop that flag, so ``OPT_FAST=-O1`` and ``OPT_SLOW=-O0``
-take effect. They also split generated functions at 1,000 statements and files at 5,000
+take effect. They also split generated functions at 1,000 statements and files at 50,000
 (``--output-split-cfuncs``, ``--output-split``) and turn off Verilator's grouping of files
-(``--output-groups 0``), so the pieces compile in parallel. None of this changes what is
-counted.
+(``--output-groups 0``), so the pieces compile in parallel. Files are not made smaller than
+that, because every file loads the build's precompiled header of 80 to 100 MB, at about
+0.4 s of processor time each. Where ccache is installed, builds that compile the
+simulator's library with the same flags compile it once between them
+(``doc/verification.rst``, CI processor time). None of this changes what is counted.
 
 The buffer manager testbench runs its tests from one ``initial`` block, which Verilator
 turns into a single coroutine of about 118,000 lines that cannot be split. At ``-O1`` that
@@ -131,7 +134,9 @@ of its code at ``-O0``.
 The figures below come from one ``make -j2 BUILD=build/coverage JOBS=3 coverage`` from an
 empty build folder, on the 8-core machine of the team while other jobs kept its load
 average between 17 and 26. Two builds ran at a time, each compiling with three jobs, and
-every figure is wall-clock time.
+every figure is wall-clock time. The builds then split files at 5,000 statements, and
+no cache was shared, so the processor time of the builds is now lower
+(``doc/verification.rst``, CI processor time).
 
 .. list-table::
    :header-rows: 1

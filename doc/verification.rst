@@ -1181,8 +1181,79 @@ passed except mutant row 8, whose line number pointed at the reset branch of the
 drawn on. The row was corrected and rerun alone, and it is killed. We did not time this tree
 on two cores or by job. The formal proofs took 34 CPU-minutes of it (the CPU-burst proof of
 the classifier 10.6, the FIFO start proof 6.5). By its processor time the tree needs about
-110 minutes on two cores, which is close to CI's 120 minutes, and bringing it back under
-the aim of about 150 CPU-minutes is open (README, known issues).
+110 minutes on two cores, which is close to CI's 120 minutes.
+
+We then timed the builds of that tree one at a time (commit bcbfed4), each with
+``/usr/bin/time -v`` (user and system time of the whole process tree) under ``nice`` on the
+team's 8-core machine, while other builds kept its load average between 11 and 16. The load
+inflates every figure, and the builds before and after a change were timed under about the
+same load. We changed the following, and no test, proof, mutant row, coverage figure or
+cover point was dropped or changed:
+
+* Every C++ compile runs under ccache where it is installed, and ``.ci/run`` installs it.
+  The cache is ``build/ccache`` and its base is the tree's root, so it needs no HOME, and a
+  mutant's copy of the tree hashes as the tree itself. The coverage builds compile the
+  simulator's library once instead of once each (about 18 s of processor time per build),
+  and a mutant's copy reuses the harness objects of the tree or of an earlier copy.
+* The coverage builds split their generated C++ into files of up to 50,000 statements
+  instead of 5,000. Every file loads the build's precompiled header of 80 to 100 MB, at
+  about 0.4 s of processor time per file, and the top-level build now has 93 files instead
+  of 341. ``smoke`` and ``line_rate`` took the same time in the old and the new top-level
+  build (6.0 s and 18.5 s) and wrote identical counts.
+* Under a parallel make, the Verilator builds take their compile jobs from make's job
+  server and the simulator's builds take one job each, where each build used to run one
+  job per core on top of make's own jobs. A mutant row's builds take the one slot that the
+  row holds. We did not measure what this saves in processor time.
+
+.. list-table:: Builds before (bcbfed4) and after (ee0768e), CPU-minutes on the loaded machine
+   :header-rows: 1
+
+   * - Build
+     - Before
+     - After
+   * - Coverage build of the top-level harness
+     - 6.23
+     - 5.72
+   * - Coverage builds of the time unit and scheduler benches
+     - 4.37
+     - 3.90
+   * - Coverage builds of the ``kt_rx_mm``, ``kt_tx_mm``, ``kt_fdb``, ``kt_time_local``,
+       stream table, stream end and ``kt_frer`` benches
+     - 5.78
+     - 3.76
+   * - Coverage builds of the buffer manager, classifier and gate list benches
+     - not measured
+     - 9.13
+   * - Simulator builds of the top-level harness at 2 ports, 8 ports and with 16-entry gate
+       lists
+     - 2.67
+     - 1.96
+   * - Simulator build of the default top-level harness in a mutant's copy, after another
+       copy
+     - 0.94
+     - 0.09
+
+Two more changes were tried and not kept. Built at ``-O0`` throughout, as the stream
+benches are, the time unit and scheduler coverage builds took 1.55 and 1.07 CPU-minutes
+less, but their runs took longer by more. The time unit's ``rollover`` took 1.1
+CPU-minutes at ``-O2`` and had passed 2.1 when we stopped it at ``-O0``, and the scheduler's
+runs grew from 0.1 to 0.9 CPU-minutes. We did not try ``-O0`` on the classifier and gate
+list benches, whose largest generated file (7.3 MB and 5.0 MB) sets most of their build
+time and whose runs took 0.35 and 0.06 CPU-minutes at ``-O2``.
+
+From these figures, one CI run saves about 3.0 CPU-minutes in the coverage builds that we
+measured before and after, 0.7 in the simulator builds of the top-level harness and 2.2 in
+the three top-level mutant rows that build after the first (row 10 is proved equivalent
+and builds nothing), about 6 in all. We therefore estimate this tree at about
+209 CPU-minutes, or 105 minutes on two cores by processor time. That is an estimate and
+not a run of ``.ci/run``. It leaves out the coverage builds that we did not time before
+the changes, the shared objects of the unit benches' mutant rows and the jobs that no
+longer oversubscribe the cores, which we expect to lower it further. It is inside CI's 120
+minutes but well above the aim of about 150 CPU-minutes (README, known issues). The rest is
+in work that these changes do not touch: the top-level runs in the coverage build, the
+formal proofs and the tests of the mutant rows. ``formal-classifier-bmc`` alone took 1.2 CPU-minutes, 0.8 of
+them in the solver, and ``test-bm`` with its four builds took 3.1, which each of the two
+waived rows (19 and 21) runs in full.
 
 Results
 -------

@@ -197,7 +197,9 @@ and the three longest proofs) ahead of the others, so that they do not finish la
 top-level run of the default size is made once, in the coverage build with every
 assertion on, and gives both its verdict and its coverage counts (`doc/verification.rst`).
 On two cores the release-2 tree took 67.4 minutes and 129 CPU-minutes (`.ci/run`, commit
-85da3e0). This tree took 30.8 minutes and 215 CPU-minutes on eight cores (known issues).
+85da3e0). This tree took 30.8 minutes and 215 CPU-minutes on eight cores (commit 968e01b).
+The builds share compiled C++ through ccache, which `.ci/run` installs, and take their
+compile jobs from make's job server (known issues).
 
 - `lint`: Verilator `-Wall` and slang on the shipped builds (default, 2 ports with 4,096
   cells, 8 ports).
@@ -371,15 +373,21 @@ found by a test, a proof or a reading of the design.
   scheduler kept 172 ps in the run of its own pass, and both units moved by up to about
   200 ps between runs in which their RTL did not change. The host, time unit and receive
   MAC Merge keep 306, 473 and 441 ps.
-- CI's processor time is above its aim again after the release-3 work. `.ci/run` in a clean
-  clone with an empty HOME took 30.8 minutes and 215 CPU-minutes on eight cores with the
-  stream path, `kt_frer`, the transmit edit and the clock gates (commit 968e01b, every
-  check passed but one mutant row whose line number was then corrected and the row
-  rerun, `doc/verification.rst`). On two cores that is about 110 minutes by its processor
-  time, close to CI's 120, and it was not measured there. The release-2 tree took 67.4
-  minutes and 129 CPU-minutes on two cores (commit 85da3e0). The added time is in the new
-  unit benches and their coverage builds, the classifier proofs with the stream table and
-  end pipeline in them, the larger top-level builds and the stream tests.
+- CI's processor time is above its aim of about 150 CPU-minutes after the release-3 work.
+  `.ci/run` in a clean clone with an empty HOME took 30.8 minutes and 215 CPU-minutes on
+  eight cores with the stream path, `kt_frer`, the transmit edit and the clock gates
+  (commit 968e01b, every check passed but one mutant row whose line number was then
+  corrected and the row rerun, `doc/verification.rst`). On two cores that is about 110
+  minutes by its processor time, close to CI's 120, and it was not measured there. The
+  release-2 tree took 67.4 minutes and 129 CPU-minutes on two cores (commit 85da3e0). The
+  added time is in the new unit benches and their coverage builds, the classifier proofs
+  with the stream table and end pipeline in them, the larger top-level builds and the
+  stream tests. The build changes up to commit ee0768e (ccache, larger generated files in
+  the coverage builds, compile jobs from make's job server) saved about 6 CPU-minutes in
+  the builds that we timed before and after, so we estimate about 209 CPU-minutes, or 105
+  minutes on two cores (`doc/verification.rst`). No full run has been made since. The rest
+  of the time is in the top-level runs, the formal proofs and the tests that the mutant
+  rows run, which no build change reaches.
 - The local time's error has the least margin where the marks' catch phase repeats every
   18 to 20 marks (XGMII offsets of -116, -18.3 and +69.6 ppm against a 360 MHz core
   clock). In `make test-time_local-wide` (outside CI, clocks up to 200 ppm apart) one run
