@@ -133,7 +133,7 @@ design review with its cases in `doc/design_review.rst`.
 | Protocol models | no error | MAC Merge 76,263 and 62,399 states, FIFO reset handshake 418,947 states, FRER recovery pipeline 10,350,131 states, no error | `make model` (outside CI) |
 | Core clock at the slow corner, full size, before layout | 2,778 ps, 150 ps kept for layout | missed, `make synth` fails: worst -413 ps, 834 endpoints miss, in the scheduler's gate list lookahead (-413 ps), the stream end pipeline (-305 ps), the receive MAC Merge from `core_rst_n` through the receive FIFO (-82 ps) and the time mark's 2,000 ps crossing bound into the local times (-20 ps). The estimate also calls the clock missed by 184 ps on a reset path (known issues) | `make synth` (outside CI, commit bcb948c) |
 | Cells, flops and macros, full size | | 1,504,973 cells, 320,832 flops, 668 macros | `make synth` (outside CI, commit bcb948c) |
-| Layout, unit by unit, both corners, equivalence of the routed netlist | no miss | 23 of 24 layouts met and proved, the scheduler, the egress block, the meta RAM, the allocator (its free list banks proved apart) and the cell RAM's data bank and link RAM among them. Both MAC Merge units meet every crossing bound (Gray pointers, FIFO storage, `mark`, `mark_steps`, `steps`) on this tree's RTL (commit 33b2d1d). The whole cell RAM misses (known issue) | `make pnr` (outside CI) |
+| Layout, unit by unit, both corners, equivalence of the routed netlist | no miss | 23 of 24 layouts met and proved, the scheduler, the egress block, the meta RAM, the allocator (its free list banks proved apart) and the cell RAM's data bank and link RAM among them. Both MAC Merge units meet every crossing bound (Gray pointers, FIFO storage, `mark`, `mark_steps`, `steps`) on this tree's RTL (commit 33b2d1d). The egress block meets with 256 ps of setup slack at the slow corner and is proved on this tree's RTL, with the read arbiter's urgent level (commit b79cca3). The whole cell RAM misses (known issue) | `make pnr` (outside CI) |
 | Gate-level reset from X, and a top-level test on the netlist (release-2 RTL, commit 1e9288c) | every control output known, test passes | reset passes over 8 start seeds of the 96 FIFO handshake flops (2 ports, pps and the gate and HOLD outputs checked too), smoke (2 ports) and express latency (3 ports, worst 321.4 ns) pass | `make gls` (outside CI) |
 
 Synthesis figures per unit are in `doc/synthesis.rst`, layout figures in `doc/layout.rst`,
@@ -363,14 +363,15 @@ found by a test, a proof or a reading of the design.
   step counts are checked inside each MAC Merge layout only, not on the wire from the time
   unit. The transmit MAC Merge meets with 53 ps of setup slack and its mark bound with
   137 ps, and a run that placed it differently missed the mark bound by 29.7 ps. Both MAC
-  Merge layouts are of this tree's RTL (commit 33b2d1d), the others of commit 037cbe5 or
-  earlier (`doc/layout.rst` names each one's commit). This tree's later changes to the
-  buffer manager, scheduler, host and time unit are not laid out. Paths into the
-  synchronizers other than the FIFO pointers and the step count are cut in the layouts.
+  Merge layouts (commit 33b2d1d) and the buffer manager's egress block (commit b79cca3)
+  are of this tree's RTL, the others of commit 037cbe5 or earlier (`doc/layout.rst` names
+  each one's commit). This tree's later changes to the buffer manager's other blocks, the
+  scheduler, host and time unit are not laid out. Paths into the synchronizers other than
+  the FIFO pointers and the step count are cut in the layouts.
 - The layouts of the blocks with many macros (scheduler, egress block, cell and meta RAMs)
   time their ports from the clock's arrival at one of their registers, on the ground that
   the top's tree is balanced to each block's insertion delay, which holds only once a
-  layout of the whole switch balances it (258 to 347 ps in the egress block). Their trees
+  layout of the whole switch balances it (285 to 358 ps in the egress block). Their trees
   are held within 100 ps of skew. Without that balance their inputs would need hold
   buffers for the whole latency, as in their earlier layouts.
 - Timing at 360 MHz, slow corner, before layout (`make synth`, `doc/synthesis.rst`): on
@@ -497,7 +498,8 @@ found by a test, a proof or a reading of the design.
   latency test does not run). The full-size synthesis has not been run again with the
   arbiter's urgent level. In the egress block's unit synthesis the path from the readers to
   `rd_bank_next` keeps 28 ps, 50 ps less than before, so the buffer manager's 131 ps at
-  full size may shrink.
+  full size may shrink. The egress block's layout meets both corners on this RTL, with
+  256 ps of setup slack at the slow corner on its worst path (`make pnr-kt_bm_egress`).
 - A list whose intervals are all zero is armed but never switches over (`make test-top`,
   `gate_zero_list`, a known failure): with cycle times of 500 and 3,000 ns, `GATE_STATUS`
   still reads `ARMED` 3 us after the base time, no switchover event is raised, and an entry
