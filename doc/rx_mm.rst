@@ -13,9 +13,9 @@ fragments of a pMAC frame leaves the reassembly untouched.
 
    xgmii_rx_clk                     |  core_clk
                                     |
-   rxd/rxc -> input reg -> align -> FIFO -> reader -> decode -> CRC loop -> check -> output -+-> express_out
-              fault sequences   \   (16 x 136) s1        s2         s3          s4        s5  +-> pmac_out
-              heartbeat          \------ kt_sync ----> local/remote fault, clock monitor      +-> mm.rx_ev
+   rxd/rxc -> input reg -> align -> FIFO -> read reg -> reader -> decode -> CRC loop -> check -> output -+-> express_out
+              fault sequences   \   (16 x 136)             s1        s2         s3          s4        s5  +-> pmac_out
+              heartbeat          \------ kt_sync ----> local/remote fault, clock monitor                  +-> mm.rx_ev
 
 Ports
 -----
@@ -340,14 +340,21 @@ Core pipeline
    * - s5 (output)
      - Drives both word streams and ``mm.rx_ev``, and repacks the pMAC stream.
 
+The reader does not read the FIFO's outputs directly, because their valid and ready carry
+``core_rst_n`` through the read side's handshake logic. A read register on the core clock
+takes the oldest word whenever it is empty or the reader takes the word that it holds, and
+the reader sees that word, its valid and the FIFO's ready from the register, one core cycle
+later. The register is emptied while the read side is frozen, so a word held there at a
+reset of either side is discarded with the rest of the FIFO.
+
 The reader takes one token per cycle. A data word carries 8 octets. An end word carries
 the octets before its first control character. An end word with 5 to 7 data octets is
 passed as two tokens in two cycles, so that at most 8 octets are released at once.
 
-The reader holds a start word in the FIFO while the end of a pMAC mPacket is in s1 to s3,
-because the decode stage must not read the reassembly state before the check stage has
-written the outcome of that end back to it (a decision of the protocol model). The hold is
-at most three cycles per pMAC mPacket, which the FIFO absorbs at line rate.
+The reader holds a start word in the read register while the end of a pMAC mPacket is in
+s1 to s3, because the decode stage must not read the reassembly state before the check
+stage has written the outcome of that end back to it (a decision of the protocol model).
+The hold is at most three cycles per pMAC mPacket, which the FIFO absorbs at line rate.
 
 The start word
 ~~~~~~~~~~~~~~
@@ -583,8 +590,9 @@ Resets and input stops
 ----------------------
 
 The input stops when ``mm.rx_enable`` is low, ``mm.rx_ready`` is low (the FIFO read side is
-frozen by a reset of either side) or ``mm.rx_clock_ok`` is low. At the first cycle of a
-stop the reader ends an open mPacket (express and pMAC ``RX_ABORT``, verify
+frozen by a reset of either side) or ``mm.rx_clock_ok`` is low. The reader sees
+``mm.rx_ready`` through the read register, one core cycle after it falls. At the first
+cycle of a stop the reader ends an open mPacket (express and pMAC ``RX_ABORT``, verify
 ignored), and one cycle later an open pMAC reassembly is discarded (``RX_ASSEMBLY``). Each
 frame ends once. While stopped, the reader empties the FIFO without using the words. After
 the stop, reception starts again at the next start word.
@@ -630,15 +638,17 @@ per mPacket against about 22 core cycles that the shortest mPacket takes on the 
      - 3 receive cycles (19.2 ns)
    * - write pointer synchronizer and ``rd_valid``
      - 2 to 3 core cycles
+   * - read register
+     - 1 core cycle
    * - from the cycle that pops the last word to the ``eof`` word (s1 to s5)
      - 5 core cycles, 6 when the end word is split
    * - total, from the receive edge that samples the word with /T/ to the ``eof`` word
-     - 29 to 41 ns
+     - 32 to 44 ns
 
 These figures hold when the FIFO holds no backlog, which is the case for an express frame
 unless it follows a pMAC mPacket end within a few words. A scratch simulation of 64
-express frames at every alignment measured 25.9 to 31.4 ns before the write register was
-added, which adds one receive cycle.
+express frames at every alignment measured 25.9 to 31.4 ns before the write register and
+the read register were added, which add one receive cycle and one core cycle.
 
 Decisions of the protocol model
 -------------------------------

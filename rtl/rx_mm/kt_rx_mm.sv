@@ -91,7 +91,44 @@ module kt_rx_mm
       .rd_ready(read_ready)
   );
 
-  assign {read_stamp, read_data} = read_word;
+  // READ REGISTER
+  // The FIFO's valid and ready carry the core reset, so the reader takes the oldest word and
+  // the ready from registers instead. A word held when the read side freezes is dropped with
+  // the rest of the FIFO.
+  logic                 head_valid_q;
+  logic   [ FIFO_W-1:0] head_word_q;
+  logic                 head_ready_q;
+  logic                 head_pop;  // the reader takes the held word
+  logic                 head_load;
+
+  assign head_load = read_valid && (!head_valid_q || head_pop);
+  assign read_pop  = head_load;
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      head_valid_q <= 1'b0;
+    end else if (!read_ready) begin
+      head_valid_q <= 1'b0;
+    end else if (head_load || head_pop) begin
+      head_valid_q <= head_load;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (head_load) begin
+      head_word_q <= read_word;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      head_ready_q <= 1'b0;
+    end else if (head_ready_q != read_ready) begin
+      head_ready_q <= read_ready;
+    end
+  end
+
+  assign {read_stamp, read_data} = head_word_q;
 
   logic [3:0] status_seen;  // lock, heartbeat, remote fault, local fault
 
@@ -172,10 +209,10 @@ module kt_rx_mm
   kt_rx_mm_reader reader (
       .clk(gated_clk),
       .rst_n(core_rst_n),
-      .fifo_valid(read_valid),
+      .fifo_valid(head_valid_q),
       .fifo_data(read_data),
-      .fifo_ready(read_ready),
-      .fifo_pop(read_pop),
+      .fifo_ready(head_ready_q),
+      .fifo_pop(head_pop),
       .rx_enable(mm.rx_enable),
       .rx_clock_ok(clock_ok_q),
       .pmac_end_busy(pmac_end_busy),
