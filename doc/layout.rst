@@ -219,7 +219,10 @@ clocks means nothing. The switch's constraints bound the same crossings
      - 2,000
      - Bundled data. The time unit holds both for 69 core cycles from the edge that flips
        ``mark_toggle``, and the local time reads them only after the toggle has passed a
-       two-flop synchronizer, at least two XGMII cycles later.
+       two-flop synchronizer, at least two XGMII cycles later. The switch's constraints
+       hold the whole path from ``mark_q`` to one XGMII period (6,400 ps). Of that, this
+       bound is the share inside the MAC Merge layout, the time unit's layout takes
+       1,389 ps to its port, and 3,011 ps are left for the wire between the units.
    * - ``time_bus_steps`` ports
      - its synchronizer
      - 2,000
@@ -1349,8 +1352,9 @@ What the figures leave out
   status levels) are cut in the layouts, so their delay is not checked there.
 * The bounds of the time mark and the step counts start at the port of each MAC Merge
   layout. The time unit's own part of these paths is timed as a core output under the
-  port budget, and the wire between the units is not measured. The mark has about two
-  XGMII cycles (12.8 ns) in all and the step count three core cycles (8.3 ns), so the
-  bounds leave wide margins, but these margins are not checked.
+  port budget, and the wire between the units is not measured. The mark has one XGMII
+  period (6,400 ps) in all in the switch's constraints, which leaves 3,011 ps for that
+  wire, and the step count three core cycles (8.3 ns), but these margins are not checked
+  in any layout.
 * The router's DRC is the only rule check. The GDS is not merged, and no sign-off DRC or
   LVS is run.

@@ -203,10 +203,12 @@ that follows a valid) still has 40% of the period inside the block. Inputs are d
 
 The reset inputs (``core_rst_n``, ``xgmii_rx_rst_n``, ``xgmii_tx_rst_n``) are synchronous and
 come from reset synchronizers outside the block, each on the clock of its domain. They take
-the input delays of their domain in the table above and have no exception. Synthesis
-builds a buffer tree for each reset net, as for any data net of high fan-out, so ``make
-synth`` times every reset path through that tree. The layout times them again after
-placement with its own trees. The switch's constraints do not read ``KT_TIME_RESETS``, which
+the input delays of their domain in the table above and have no exception. A reset also
+clears the first flop of each synchronizer of its domain. That path keeps the full period
+of its own clock and is not cut, because the FIFO's reset model takes every flop of a side
+to see the reset at the same edge. Synthesis builds a buffer tree for each reset net, as
+for any data net of high fan-out, so ``make synth`` times every reset path through that
+tree. The layout times them again after placement with its own trees. The switch's constraints do not read ``KT_TIME_RESETS``, which
 only the layout's constraints use.
 
 Clock crossings
@@ -214,24 +216,41 @@ Clock crossings
 
 The 13 clocks are not put in clock groups, and no path between two of them is a false
 path, because either would override the bounds below. Every path between two domains ends
-at one of two kinds of register, and each kind has a maximum delay of 2,000 ps from the
-launching edge, with the clock latencies left out and no hold check:
+at one of two kinds of register, and each kind has a maximum delay from the launching edge,
+with the clock latencies left out and no hold check:
 
-* The first flop of a ``kt_sync``, from any register or input of another clock. These are
-  the Gray pointers (``wr_gray_q``, ``rd_gray_q``) and the reset handshake (``*_req_q``,
-  ``*_hold_q``, ``*_ack_q``, ``rd_up_q``) of every ``kt_async_fifo``, the time bus's
-  ``mark_toggle`` and Gray step count ``steps``, and the status levels (local time lock,
-  link faults, heartbeat, the underrun toggle and the receive enable). A bit must settle before the next edge of the
-  far clock, so that the far side takes it at that edge as its old or its new value. A Gray
-  pointer or count moves by one step only if its bits do so, and the FIFO's reset model
-  (``doc/fifo_reset_model.rst``) rests on it. 2,000 ps is less than the 2,778 ps core
-  period, the faster clock of every pair.
+* The first flop of a ``kt_sync``, from any register or input of another clock, 2,000 ps.
+  These are the Gray pointers (``wr_gray_q``, ``rd_gray_q``) and the reset handshake
+  (``*_req_q``, ``*_hold_q``, ``*_ack_q``, ``rd_up_q``) of every ``kt_async_fifo``, the time
+  bus's ``mark_toggle`` and Gray step count ``steps``, and the status levels (local time
+  lock, link faults, heartbeat, the underrun toggle and the receive enable). A bit must
+  settle before the next edge of the far clock, so that the far side takes it at that edge
+  as its old or its new value. A Gray pointer or count moves by one step only if its bits
+  do so, and the FIFO's reset model (``doc/fifo_reset_model.rst``) rests on it. 2,000 ps is
+  less than the 2,778 ps core period, the faster clock of every pair.
 * Every path that starts at a FIFO word (``mem`` of ``kt_async_fifo``) or at the time unit's
-  ``mark_q`` and ``mark_steps_q``. This is bundled data. A word is written at the edge that
-  steps the write pointer and is read only after that step has passed the read side's
-  synchronizer, and the mark is held for 69 core cycles and read only after its toggle has
-  passed one. Either is read two far edges at least after its synchronizer first catches
-  the announcing bit, so the bound of 2,000 ps leaves more than a far period to spare.
+  ``mark_q`` and ``mark_steps_q``, one period of the reading clock: 2,778 ps where the core
+  reads (the receive and stamp FIFOs), 6,400 ps where an XGMII clock reads (the transmit
+  word FIFO, the mark). This is bundled data. A word is written at the edge that steps the
+  write pointer, and the read side takes it only in the cycle after that step has left
+  its two synchronizer flops. The mark and its step count are loaded at the edge that flips
+  ``mark_toggle`` and held for 69 core cycles, and the local time takes the mark in the
+  cycle after the toggle has left its two flops (``distance_error_q``, ``difference_q``)
+  and the step count and the reload time a cycle later. Either is thus taken at the third
+  edge of the reading clock at the earliest, more than two of its periods after the
+  launch. The bound of one period leaves the other for setup and the skew between the two
+  clock trees.
+
+The unit layouts time each side of these paths on its own (``doc/layout.rst``). Every
+FIFO lies whole inside one MAC Merge layout, which gives its words the same period of the
+reading clock and its Gray pointers the same 2,000 ps. The mark runs from the time unit to
+the local times in the MAC Merge units, so its 6,400 ps here are shared out. The time
+unit's layout times ``mark_q`` to its port as a core output, in 1,389 ps, each MAC Merge
+layout bounds the mark from its port to its registers to 2,000 ps, and the remaining
+3,011 ps are left for the wire between the units, which no layout measures. The Gray step
+count ``steps`` keeps 2,000 ps end to end here. The MAC Merge layouts also give it 2,000 ps
+from their port, which is a share of the three core cycles (8.3 ns) by which the count
+leads a step and not of this bound.
 
 Hold between unrelated clocks means nothing, so it is cut on these paths. Synthesis does
 not time hold in any case. The patterns match register names, and ``make synth`` writes

@@ -30,7 +30,11 @@ set_clock_uncertainty -hold 10 [all_clocks]
 
 # PORT DELAYS
 # Each reset input comes from a reset synchronizer outside the block on the clock of its
-# domain, so it takes the delays of the other inputs of that domain.
+# domain, so it takes the delays of the other inputs of that domain. A reset also clears
+# the first flop of each synchronizer of its domain, which the crossing bounds below name
+# too. Those paths keep the full period of their own clock and are not cut, because the
+# FIFO's reset handshake was modelled with every flop of a side taking the reset at the
+# same edge.
 
 # The XGMII pins meet a PCS on the same die, launched and captured by its own
 # registers on the same clock. The maximum leaves 4,400 ps of the 6,400 ps period
@@ -97,12 +101,15 @@ set_load 4 [all_outputs]
 # count, status levels) must settle within 2,000 ps, less than the 2,778 ps core period,
 # the faster clock of every pair, so that the far side takes it at its next edge as the
 # old or the new value. A Gray pointer or count needs that to move by one step at a time,
-# and the FIFO's reset handshake was modelled on it. Bundled data (a FIFO word in mem, the
-# mark and mark_steps of the time bus) is held while the Gray pointer step or mark toggle
-# that announces it passes a synchronizer, and is read two far edges at least after that
-# bit is first caught, so the same bound leaves more than a far period to spare. Hold
-# between unrelated clocks means nothing and is cut. No clock group or false path is set
-# between the domains, because either would override these bounds.
+# and the FIFO's reset handshake was modelled on it.
+# Bundled data (a FIFO word in mem, the mark and mark_steps of the time bus) is launched at
+# the edge that steps the Gray pointer or flips the mark toggle that announces it, and held
+# until well after it is read. The reader takes it at the third edge of its own clock at
+# the earliest, one edge after the announcing bit leaves the two synchronizer flops, which
+# is more than two reading periods after the launch. It is held to one reading period,
+# which leaves the other for setup and the skew between the two clock trees.
+# Hold between unrelated clocks means nothing and is cut. No clock group or false path is
+# set between the domains, because either would override these bounds.
 set crossing_max 2000
 
 proc registers_named {clock patterns} {
@@ -120,8 +127,11 @@ proc registers_named {clock patterns} {
 }
 
 set domains [list core_clk]
+set reading_period(core_clk) $core_period
 for {set port 0} {$port < $num_ports} {incr port} {
   lappend domains xgmii_rx_clk_$port xgmii_tx_clk_$port
+  set reading_period(xgmii_rx_clk_$port) $xgmii_period
+  set reading_period(xgmii_tx_clk_$port) $xgmii_period
 }
 
 foreach domain $domains {
@@ -142,7 +152,7 @@ foreach from $domains {
       set_false_path -hold -from [get_clocks $from] -to $synchronizers($to)
     }
     if {[llength $bundled($from)] > 0} {
-      set_max_delay $crossing_max -ignore_clock_latency -from $bundled($from) \
+      set_max_delay $reading_period($to) -ignore_clock_latency -from $bundled($from) \
         -to [get_clocks $to]
       set_false_path -hold -from $bundled($from) -to [get_clocks $to]
     }
