@@ -906,6 +906,181 @@ The constraints, read again onto the written netlist in a timing run of their ow
 ``make synth`` (which names its levels with dots), give the same 834 failing endpoints with
 the same slacks. They were not read into the layout's timing tool on this netlist.
 
+Whole switch with bundled data held to the reading period
+---------------------------------------------------------
+
+One run of ``make BUILD=build SYNTH_THREADS=4 synth`` under ``nice`` on commit 91729e7
+gives the switch with the read register of the receive MAC Merge, bundled data held to one
+period of the reading clock and the read arbiter's urgent level in the buffer manager. It
+took 3 minutes 59 seconds on a shared machine (276 s of CPU by the report of synthesis) and
+peaked at 5.2 GB. The switch has 1,497,323 cells, 321,680 flops and 668 macros, with an
+area of 759,619 um2. The target fails. 389 endpoints miss, with a worst slack of -455 ps
+and a total negative slack of -52,593 ps, and the estimate of the layout calls the core
+clock missed by 211 ps.
+
+.. list-table:: Default build at the slow corner (``make BUILD=build synth``, commit 91729e7)
+   :header-rows: 1
+
+   * - Instance
+     - Copies
+     - Cells
+     - Flops
+     - Macros
+     - Worst slack ``core_clk`` (ps)
+     - Worst slack XGMII clocks (ps)
+     - Endpoints that miss
+   * - ``u_rx_mm``
+     - 6
+     - 145,828
+     - 31,056
+     - 0
+     - 196
+     - 1,042 (receive)
+     - 0
+   * - ``u_tx_mm``
+     - 6
+     - 230,042
+     - 54,714
+     - 0
+     - -52
+     - 905 (transmit)
+     - 12
+   * - ``u_port_ctl``
+     - 6
+     - 49,058
+     - 9,852
+     - 0
+     - 235
+     -
+     - 0
+   * - ``u_express_filter``, ``u_pmac_filter``
+     - 6 each
+     - 14,280 each
+     - 14,280 each
+     - 0
+     - 1,104 and 1,269
+     -
+     - 0
+   * - ``u_classifier``
+     - 1
+     - 125,447
+     - 27,183
+     - 104
+     - -329
+     -
+     - 167
+   * - ``u_fdb``
+     - 1
+     - 99,823
+     - 22,751
+     - 16
+     - 380
+     -
+     - 0
+   * - ``u_bm``
+     - 1
+     - 497,018
+     - 108,994
+     - 520
+     - -62
+     -
+     - 38
+   * - ``u_egress_sched``
+     - 1
+     - 212,106
+     - 30,998
+     - 28
+     - -455
+     -
+     - 172
+   * - ``u_host``
+     - 1
+     - 19,143
+     - 4,789
+     - 0
+     - 176
+     -
+     - 0
+   * - ``u_time``
+     - 1
+     - 13,376
+     - 3,451
+     - 0
+     - 348
+     -
+     - 0
+   * - top level
+     - 1
+     - 76,922
+     - 0
+     - 0
+     - 350
+     - 4,243 (transmit)
+     - 0
+
+These paths miss:
+
+* ``u_egress_sched``, 172 endpoints: the gate list lookahead, from ``window_start_q`` to
+  ``hold_time_q``, ``next_hold_time_q`` and ``close_time_q`` (-455 ps).
+* ``u_classifier``, 167 endpoints: the stream end pipeline, into the meter's ``s6`` and
+  ``s7`` (from ``s7_valid``, -329 ps), its products and ``elapsed_q``.
+* ``u_bm``, 38 endpoints: from ``core_rst_n`` to ``u_regs.admit_inc_q`` (-62 ps), the class
+  thresholds of ``u_regs``, and the read arbiter's ``express_after_q`` and
+  ``other_after_q``. This is the first run of the whole switch with the urgent level. The
+  buffer manager kept 311 ps on commit bcb948c.
+* ``u_tx_mm``, 12 endpoints: from ``u_ctl.job_q`` to ``u_ctl.wait_octets`` (-52 ps). The
+  RTL of the unit is the same as on commit bcb948c, where its core side kept 89 ps.
+
+The receive MAC Merge keeps 196 ps on the core clock, where it missed by 82 ps at 92
+endpoints on bcb948c. Its reader takes the FIFO's word, valid and ready from the read
+register (``doc/rx_mm.rst``), so ``core_rst_n`` no longer runs through the read side's valid
+into ``token_q`` and ``stamp_token_q``. Every path from the time mark meets its bound of
+6,400 ps. Synthesis builds a path for the time that its bound gives, and the slowest path
+from the mark now takes about 5.5 ns (to ``reload_time_q`` of port 0's transmit local time,
+905 ps to spare), where it took 2.0 ns under the bound of 2,000 ps. So this run says
+nothing about the 2,000 ps that the MAC Merge layouts keep for their part of the mark,
+which only the layouts check.
+
+The unit alone, from the synthesis step of its layout (``make pnr-synth-kt_rx_mm``) on
+commit 5a057bb, meets the core clock by the estimate with 53 ps to spare. Its worst
+endpoint on the core clock keeps 327 ps (``head_word_q``, from ``mm.rx_enable``), where the
+same synthesis on the commit before, with a report of the core clock added, kept 171 ps
+(``stamp_token_q``). The layout's constraints leave the resets untimed in this step, so it
+does not show the path from ``core_rst_n``. In both runs the unit's worst endpoint is the
+mark's share of 2,000 ps from the port into ``reload_time_q`` (-286 ps, and -329 ps before),
+before any repair in layout.
+
+Every path between two clocks in the run is one of the crossings that the constraints
+bound: 5,344 endpoints, of which 390 are first synchronizer flops, 1,738 are reached from
+FIFO words and 3,216 from the mark. Each receive clock sends 148 endpoints to the core
+clock (its FIFO's 136 words now end at the read register) and each transmit clock 81, the
+core clock sends 283 to each receive clock and 378 or 379 to each transmit clock, and no
+path runs between two XGMII clocks. The synchronizer inputs keep 1,712 ps or more, the
+receive FIFO words 2,388 ps and the stamp FIFO words 2,531 ps of 2,778 ps, and the transmit
+word FIFO 4,763 ps of 6,400 ps. Of the reset inputs, ``core_rst_n`` misses in the buffer
+manager as listed, and the worst paths from ``xgmii_rx_rst_n`` and ``xgmii_tx_rst_n`` keep
+2,575 ps and 1,644 ps.
+
+The estimate of the layout calls the core clock missed by 211 ps on the path from
+``xgmii_tx_rst_n[0]`` to the first flop of ``wr_up_sync`` in port 0's stamp FIFO, as on
+bcb948c (184 ps there). It keeps one required time per pin and takes the crossing bound of
+that flop, 2,000 ps from the far edge, for the reset too, which arrives 2,000 ps after its
+own edge. The timing of the endpoint holds the reset to its own clock. We looked for a rule
+that both views read, in scratch runs of synthesis outside the make targets on one
+``kt_async_fifo`` alone, with a write clock of 6,400 ps, a read clock of 2,778 ps and the
+port delays and crossing bounds of the switch. The estimate missed there on the same path.
+A false path from the reset input to the synchronizer flops, to their data pins or
+through those pins, and a multicycle or a maximum delay from it to the flops changed
+neither its verdict nor its path, and neither did a maximum delay from the reset input to
+its own clock, nor a false path from it to the far clock. Only a false path or a multicycle
+from the reset input to the whole of its own clock cleared the estimate, and a maximum
+delay of one period beside the multicycle, to keep the other registers timed, brought the
+miss back. Either alone would take the timing of that reset away from every register of its
+domain, which the FIFO's reset model and the rest of the domain need. The
+constraints therefore keep the reset paths into a synchronizer at the full period of their
+own clock, and ``make synth`` fails on this estimate whatever the RTL (see the README's known
+issues).
+
 Open paths
 ----------
 

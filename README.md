@@ -131,8 +131,8 @@ design review with its cases in `doc/design_review.rst`.
 | Cover points of the test plan | every point hit | 115 of 115 | `make coverage` |
 | FRER result after E0, 8 ports of 64-octet frames with aligned ends and two recovery updates each | 20 cycles | 20 cycles worst, 27 cycles after the end event (budget 54), no end lost, every result and counter equal to the model | `make test-frer` (line_rate) |
 | Protocol models | no error | MAC Merge 76,263 and 62,399 states, FIFO reset handshake 418,947 states, FRER recovery pipeline 10,350,131 states, no error | `make model` (outside CI) |
-| Core clock at the slow corner, full size, before layout | 2,778 ps, 150 ps kept for layout | missed, `make synth` fails: worst -413 ps, 834 endpoints miss, in the scheduler's gate list lookahead (-413 ps), the stream end pipeline (-305 ps), the receive MAC Merge from `core_rst_n` through the receive FIFO (-82 ps) and the time mark's 2,000 ps crossing bound into the local times (-20 ps). The estimate also calls the clock missed by 184 ps on a reset path (known issues) | `make synth` (outside CI, commit bcb948c) |
-| Cells, flops and macros, full size | | 1,504,973 cells, 320,832 flops, 668 macros | `make synth` (outside CI, commit bcb948c) |
+| Core clock at the slow corner, full size, before layout | 2,778 ps, 150 ps kept for layout | missed, `make synth` fails: worst -455 ps, 389 endpoints miss, in the scheduler's gate list lookahead (-455 ps), the stream end pipeline (-329 ps), the buffer manager from `core_rst_n` and in the read arbiter (-62 ps) and the transmit MAC Merge's wait count (-52 ps). The receive MAC Merge keeps 196 ps, and every crossing meets its bound. The estimate also calls the clock missed by 211 ps on a reset path (known issues) | `make synth` (outside CI, commit 91729e7) |
+| Cells, flops and macros, full size | | 1,497,323 cells, 321,680 flops, 668 macros | `make synth` (outside CI, commit 91729e7) |
 | Layout, unit by unit, both corners, equivalence of the routed netlist | no miss | 23 of 24 layouts met and proved, the scheduler, the egress block, the meta RAM, the allocator (its free list banks proved apart) and the cell RAM's data bank and link RAM among them. Both MAC Merge units meet every crossing bound (Gray pointers, FIFO storage, `mark`, `mark_steps`, `steps`) on this tree's RTL (commit 33b2d1d). The whole cell RAM misses (known issue) | `make pnr` (outside CI) |
 | Gate-level reset from X, and a top-level test on the netlist (release-2 RTL, commit 1e9288c) | every control output known, test passes | reset passes over 8 start seeds of the 96 FIFO handshake flops (2 ports, pps and the gate and HOLD outputs checked too), smoke (2 ports) and express latency (3 ports, worst 321.4 ns) pass | `make gls` (outside CI) |
 
@@ -372,19 +372,20 @@ found by a test, a proof or a reading of the design.
   are held within 100 ps of skew. Without that balance their inputs would need hold
   buffers for the whole latency, as in their earlier layouts.
 - Timing at 360 MHz, slow corner, before layout (`make synth`, `doc/synthesis.rst`): on
-  commit bcb948c, with the release-3 logic, the clock crossings bounded and the resets
-  timed, 834 endpoints miss the core clock and the target fails. The scheduler's gate list
-  lookahead misses by up to 413 ps at 125 endpoints (`guard_active_q` to `hold_time_q`),
-  the stream end pipeline by up to 305 ps at 612 (`meter_time` to the stream ages and the
-  meter's products), and the receive MAC Merge by up to 82 ps at 92 on ports 1, 3 and 5,
-  from `core_rst_n` through the receive FIFO's read valid to the reader's `token_q` and
-  `stamp_token_q`. The local times miss the time mark's 2,000 ps crossing bound at 5
-  endpoints by up to 20 ps (`mark_q` to `distance_error_q` and `reload_time_q`). The core
-  side of the transmit MAC Merge keeps 89 ps, less than the 150 ps held back for layout.
-  The layout estimate also calls the core clock missed by 184 ps on the path from
-  `xgmii_tx_rst_n` to the first flop of a synchronizer, because it holds each pin to one
-  required time and takes the crossing bound for the reset, which the timing of the
-  endpoint meets with 1,480 ps or more. The target fails on that too.
+  commit 91729e7, with the release-3 logic, the clock crossings bounded and the resets
+  timed, 389 endpoints miss the core clock and the target fails. The scheduler's gate list
+  lookahead misses by up to 455 ps at 172 endpoints (`window_start_q` to `hold_time_q`),
+  the stream end pipeline by up to 329 ps at 167 (into the meter's `s6`, `s7` and
+  products), the buffer manager by up to 62 ps at 38 (`core_rst_n` to `admit_inc_q`, the
+  class thresholds and the read arbiter's `express_after_q`), and the transmit MAC Merge
+  by up to 52 ps at 12 (`job_q` to `wait_octets`, with its RTL as on commit bcb948c, where
+  it kept 89 ps). The host keeps 176 ps. The layout estimate also calls the core clock
+  missed by 211 ps on the path from `xgmii_tx_rst_n` to the first flop of a synchronizer,
+  because it holds each pin to one required time and takes the crossing bound for the
+  reset, which the timing of the endpoint meets with 1,644 ps or more. Scratch runs on
+  one FIFO found no exception that the estimate reads other than a false path or a
+  multicycle from the reset input to its whole clock, which would leave the rest of the
+  domain's reset paths untimed, so the target fails on that whatever the RTL.
 - CI's processor time is above its aim again after the release-3 work. `.ci/run` in a clean
   clone with an empty HOME took 30.8 minutes and 215 CPU-minutes on eight cores with the
   stream path, `kt_frer`, the transmit edit and the clock gates (commit 968e01b, every
@@ -486,10 +487,11 @@ found by a test, a proof or a reading of the design.
   preemption active, a pMAC frame cut before its count-only reads are done is not covered
   by that bound. The delay that the urgent reads add to an express frame is bounded only on
   paper (481 ns with the 306.2 ns measured at six ports, 586 ns at eight ports, where the
-  latency test does not run). The full-size synthesis has not been run again with the
-  arbiter's urgent level. In the egress block's unit synthesis the path from the readers to
-  `rd_bank_next` keeps 28 ps, 50 ps less than before, so the buffer manager's 131 ps at
-  full size may shrink.
+  latency test does not run). In the egress block's unit synthesis the path from the
+  readers to `rd_bank_next` keeps 28 ps, 50 ps less than before, and in the first
+  full-size synthesis with the urgent level (commit 91729e7) the buffer manager misses by
+  up to 62 ps, the read arbiter's `express_after_q` and `other_after_q` among its failing
+  endpoints.
 - A list whose intervals are all zero is armed but never switches over (`make test-top`,
   `gate_zero_list`, a known failure): with cycle times of 500 and 3,000 ns, `GATE_STATUS`
   still reads `ARMED` 3 us after the base time, no switchover event is raised, and an entry
