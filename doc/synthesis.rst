@@ -203,10 +203,12 @@ that follows a valid) still has 40% of the period inside the block. Inputs are d
 
 The reset inputs (``core_rst_n``, ``xgmii_rx_rst_n``, ``xgmii_tx_rst_n``) are synchronous and
 come from reset synchronizers outside the block, each on the clock of its domain. They take
-the input delays of their domain in the table above and have no exception. Synthesis
-builds a buffer tree for each reset net, as for any data net of high fan-out, so ``make
-synth`` times every reset path through that tree. The layout times them again after
-placement with its own trees. The switch's constraints do not read ``KT_TIME_RESETS``, which
+the input delays of their domain in the table above and have no exception. A reset also
+clears the first flop of each synchronizer of its domain. That path keeps the full period
+of its own clock and is not cut, because the FIFO's reset model takes every flop of a side
+to see the reset at the same edge. Synthesis builds a buffer tree for each reset net, as
+for any data net of high fan-out, so ``make synth`` times every reset path through that
+tree. The layout times them again after placement with its own trees. The switch's constraints do not read ``KT_TIME_RESETS``, which
 only the layout's constraints use.
 
 Clock crossings
@@ -214,24 +216,41 @@ Clock crossings
 
 The 13 clocks are not put in clock groups, and no path between two of them is a false
 path, because either would override the bounds below. Every path between two domains ends
-at one of two kinds of register, and each kind has a maximum delay of 2,000 ps from the
-launching edge, with the clock latencies left out and no hold check:
+at one of two kinds of register, and each kind has a maximum delay from the launching edge,
+with the clock latencies left out and no hold check:
 
-* The first flop of a ``kt_sync``, from any register or input of another clock. These are
-  the Gray pointers (``wr_gray_q``, ``rd_gray_q``) and the reset handshake (``*_req_q``,
-  ``*_hold_q``, ``*_ack_q``, ``rd_up_q``) of every ``kt_async_fifo``, the time bus's
-  ``mark_toggle`` and Gray step count ``steps``, and the status levels (local time lock,
-  link faults, heartbeat, the underrun toggle and the receive enable). A bit must settle before the next edge of the
-  far clock, so that the far side takes it at that edge as its old or its new value. A Gray
-  pointer or count moves by one step only if its bits do so, and the FIFO's reset model
-  (``doc/fifo_reset_model.rst``) rests on it. 2,000 ps is less than the 2,778 ps core
-  period, the faster clock of every pair.
+* The first flop of a ``kt_sync``, from any register or input of another clock, 2,000 ps.
+  These are the Gray pointers (``wr_gray_q``, ``rd_gray_q``) and the reset handshake
+  (``*_req_q``, ``*_hold_q``, ``*_ack_q``, ``rd_up_q``) of every ``kt_async_fifo``, the time
+  bus's ``mark_toggle`` and Gray step count ``steps``, and the status levels (local time
+  lock, link faults, heartbeat, the underrun toggle and the receive enable). A bit must
+  settle before the next edge of the far clock, so that the far side takes it at that edge
+  as its old or its new value. A Gray pointer or count moves by one step only if its bits
+  do so, and the FIFO's reset model (``doc/fifo_reset_model.rst``) rests on it. 2,000 ps is
+  less than the 2,778 ps core period, the faster clock of every pair.
 * Every path that starts at a FIFO word (``mem`` of ``kt_async_fifo``) or at the time unit's
-  ``mark_q`` and ``mark_steps_q``. This is bundled data. A word is written at the edge that
-  steps the write pointer and is read only after that step has passed the read side's
-  synchronizer, and the mark is held for 69 core cycles and read only after its toggle has
-  passed one. Either is read two far edges at least after its synchronizer first catches
-  the announcing bit, so the bound of 2,000 ps leaves more than a far period to spare.
+  ``mark_q`` and ``mark_steps_q``, one period of the reading clock: 2,778 ps where the core
+  reads (the receive and stamp FIFOs), 6,400 ps where an XGMII clock reads (the transmit
+  word FIFO, the mark). This is bundled data. A word is written at the edge that steps the
+  write pointer, and the read side takes it only in the cycle after that step has left
+  its two synchronizer flops. The mark and its step count are loaded at the edge that flips
+  ``mark_toggle`` and held for 69 core cycles, and the local time takes the mark in the
+  cycle after the toggle has left its two flops (``distance_error_q``, ``difference_q``)
+  and the step count and the reload time a cycle later. Either is thus taken at the third
+  edge of the reading clock at the earliest, more than two of its periods after the
+  launch. The bound of one period leaves the other for setup and the skew between the two
+  clock trees.
+
+The unit layouts time each side of these paths on its own (``doc/layout.rst``). Every
+FIFO lies whole inside one MAC Merge layout, which gives its words the same period of the
+reading clock and its Gray pointers the same 2,000 ps. The mark runs from the time unit to
+the local times in the MAC Merge units, so its 6,400 ps here are shared out. The time
+unit's layout times ``mark_q`` to its port as a core output, in 1,389 ps, each MAC Merge
+layout bounds the mark from its port to its registers to 2,000 ps, and the remaining
+3,011 ps are left for the wire between the units, which no layout measures. The Gray step
+count ``steps`` keeps 2,000 ps end to end here. The MAC Merge layouts also give it 2,000 ps
+from their port, which is a share of the three core cycles (8.3 ns) by which the count
+leads a step and not of this bound.
 
 Hold between unrelated clocks means nothing, so it is cut on these paths. Synthesis does
 not time hold in any case. The patterns match register names, and ``make synth`` writes
@@ -886,6 +905,181 @@ and 567 ps (receive and stamp FIFOs), and the paths from the mark -20 ps, as lis
 The constraints, read again onto the written netlist in a timing run of their own outside
 ``make synth`` (which names its levels with dots), give the same 834 failing endpoints with
 the same slacks. They were not read into the layout's timing tool on this netlist.
+
+Whole switch with bundled data held to the reading period
+---------------------------------------------------------
+
+One run of ``make BUILD=build SYNTH_THREADS=4 synth`` under ``nice`` on commit 91729e7
+gives the switch with the read register of the receive MAC Merge, bundled data held to one
+period of the reading clock and the read arbiter's urgent level in the buffer manager. It
+took 3 minutes 59 seconds on a shared machine (276 s of CPU by the report of synthesis) and
+peaked at 5.2 GB. The switch has 1,497,323 cells, 321,680 flops and 668 macros, with an
+area of 759,619 um2. The target fails. 389 endpoints miss, with a worst slack of -455 ps
+and a total negative slack of -52,593 ps, and the estimate of the layout calls the core
+clock missed by 211 ps.
+
+.. list-table:: Default build at the slow corner (``make BUILD=build synth``, commit 91729e7)
+   :header-rows: 1
+
+   * - Instance
+     - Copies
+     - Cells
+     - Flops
+     - Macros
+     - Worst slack ``core_clk`` (ps)
+     - Worst slack XGMII clocks (ps)
+     - Endpoints that miss
+   * - ``u_rx_mm``
+     - 6
+     - 145,828
+     - 31,056
+     - 0
+     - 196
+     - 1,042 (receive)
+     - 0
+   * - ``u_tx_mm``
+     - 6
+     - 230,042
+     - 54,714
+     - 0
+     - -52
+     - 905 (transmit)
+     - 12
+   * - ``u_port_ctl``
+     - 6
+     - 49,058
+     - 9,852
+     - 0
+     - 235
+     -
+     - 0
+   * - ``u_express_filter``, ``u_pmac_filter``
+     - 6 each
+     - 14,280 each
+     - 14,280 each
+     - 0
+     - 1,104 and 1,269
+     -
+     - 0
+   * - ``u_classifier``
+     - 1
+     - 125,447
+     - 27,183
+     - 104
+     - -329
+     -
+     - 167
+   * - ``u_fdb``
+     - 1
+     - 99,823
+     - 22,751
+     - 16
+     - 380
+     -
+     - 0
+   * - ``u_bm``
+     - 1
+     - 497,018
+     - 108,994
+     - 520
+     - -62
+     -
+     - 38
+   * - ``u_egress_sched``
+     - 1
+     - 212,106
+     - 30,998
+     - 28
+     - -455
+     -
+     - 172
+   * - ``u_host``
+     - 1
+     - 19,143
+     - 4,789
+     - 0
+     - 176
+     -
+     - 0
+   * - ``u_time``
+     - 1
+     - 13,376
+     - 3,451
+     - 0
+     - 348
+     -
+     - 0
+   * - top level
+     - 1
+     - 76,922
+     - 0
+     - 0
+     - 350
+     - 4,243 (transmit)
+     - 0
+
+These paths miss:
+
+* ``u_egress_sched``, 172 endpoints: the gate list lookahead, from ``window_start_q`` to
+  ``hold_time_q``, ``next_hold_time_q`` and ``close_time_q`` (-455 ps).
+* ``u_classifier``, 167 endpoints: the stream end pipeline, into the meter's ``s6`` and
+  ``s7`` (from ``s7_valid``, -329 ps), its products and ``elapsed_q``.
+* ``u_bm``, 38 endpoints: from ``core_rst_n`` to ``u_regs.admit_inc_q`` (-62 ps), the class
+  thresholds of ``u_regs``, and the read arbiter's ``express_after_q`` and
+  ``other_after_q``. This is the first run of the whole switch with the urgent level. The
+  buffer manager kept 311 ps on commit bcb948c.
+* ``u_tx_mm``, 12 endpoints: from ``u_ctl.job_q`` to ``u_ctl.wait_octets`` (-52 ps). The
+  RTL of the unit is the same as on commit bcb948c, where its core side kept 89 ps.
+
+The receive MAC Merge keeps 196 ps on the core clock, where it missed by 82 ps at 92
+endpoints on bcb948c. Its reader takes the FIFO's word, valid and ready from the read
+register (``doc/rx_mm.rst``), so ``core_rst_n`` no longer runs through the read side's valid
+into ``token_q`` and ``stamp_token_q``. Every path from the time mark meets its bound of
+6,400 ps. Synthesis builds a path for the time that its bound gives, and the slowest path
+from the mark now takes about 5.5 ns (to ``reload_time_q`` of port 0's transmit local time,
+905 ps to spare), where it took 2.0 ns under the bound of 2,000 ps. So this run says
+nothing about the 2,000 ps that the MAC Merge layouts keep for their part of the mark,
+which only the layouts check.
+
+The unit alone, from the synthesis step of its layout (``make pnr-synth-kt_rx_mm``) on
+commit 5a057bb, meets the core clock by the estimate with 53 ps to spare. Its worst
+endpoint on the core clock keeps 327 ps (``head_word_q``, from ``mm.rx_enable``), where the
+same synthesis on the commit before, with a report of the core clock added, kept 171 ps
+(``stamp_token_q``). The layout's constraints leave the resets untimed in this step, so it
+does not show the path from ``core_rst_n``. In both runs the unit's worst endpoint is the
+mark's share of 2,000 ps from the port into ``reload_time_q`` (-286 ps, and -329 ps before),
+before any repair in layout.
+
+Every path between two clocks in the run is one of the crossings that the constraints
+bound: 5,344 endpoints, of which 390 are first synchronizer flops, 1,738 are reached from
+FIFO words and 3,216 from the mark. Each receive clock sends 148 endpoints to the core
+clock (its FIFO's 136 words now end at the read register) and each transmit clock 81, the
+core clock sends 283 to each receive clock and 378 or 379 to each transmit clock, and no
+path runs between two XGMII clocks. The synchronizer inputs keep 1,712 ps or more, the
+receive FIFO words 2,388 ps and the stamp FIFO words 2,531 ps of 2,778 ps, and the transmit
+word FIFO 4,763 ps of 6,400 ps. Of the reset inputs, ``core_rst_n`` misses in the buffer
+manager as listed, and the worst paths from ``xgmii_rx_rst_n`` and ``xgmii_tx_rst_n`` keep
+2,575 ps and 1,644 ps.
+
+The estimate of the layout calls the core clock missed by 211 ps on the path from
+``xgmii_tx_rst_n[0]`` to the first flop of ``wr_up_sync`` in port 0's stamp FIFO, as on
+bcb948c (184 ps there). It keeps one required time per pin and takes the crossing bound of
+that flop, 2,000 ps from the far edge, for the reset too, which arrives 2,000 ps after its
+own edge. The timing of the endpoint holds the reset to its own clock. We looked for a rule
+that both views read, in scratch runs of synthesis outside the make targets on one
+``kt_async_fifo`` alone, with a write clock of 6,400 ps, a read clock of 2,778 ps and the
+port delays and crossing bounds of the switch. The estimate missed there on the same path.
+A false path from the reset input to the synchronizer flops, to their data pins or
+through those pins, and a multicycle or a maximum delay from it to the flops changed
+neither its verdict nor its path, and neither did a maximum delay from the reset input to
+its own clock, nor a false path from it to the far clock. Only a false path or a multicycle
+from the reset input to the whole of its own clock cleared the estimate, and a maximum
+delay of one period beside the multicycle, to keep the other registers timed, brought the
+miss back. Either alone would take the timing of that reset away from every register of its
+domain, which the FIFO's reset model and the rest of the domain need. The
+constraints therefore keep the reset paths into a synchronizer at the full period of their
+own clock, and ``make synth`` fails on this estimate whatever the RTL (see the README's known
+issues).
 
 Open paths
 ----------
