@@ -391,6 +391,16 @@ module kt_egress_sched_gcl
       .write_data(write_entry)
   );
 
+  // ZERO INTERVALS
+  // One bit per entry beside the RAM, so that the lookahead skips these entries unread.
+  logic [RAM_DEPTH-1:0] entry_zero_q;
+
+  always_ff @(posedge clk) begin
+    if (entry_write) begin
+      entry_zero_q[{!oper_bank, entry_index_q}] <= staged_interval_q == '0;
+    end
+  end
+
   // ENTRY READS
   logic host_read_q;
   logic host_data_q;
@@ -424,6 +434,7 @@ module kt_egress_sched_gcl
   logic [NUM_CLASSES-1:0] head_gates[2];
   logic [1:0] head_op[2];
   logic [1:0] head_first;
+  logic [1:0] head_keep;
   logic [1:0] head_bank;
   logic [INDEX_W-1:0] head_index[2];
   logic [1:0] pop;
@@ -455,12 +466,14 @@ module kt_egress_sched_gcl
       .host_read      (host_read_q),
       .host_addr      ({!oper_bank, entry_index_q}),
       .host_grant     (host_grant),
+      .entry_zero     (entry_zero_q),
       .head_valid     (head_valid),
       .head_reached   (head_reached),
       .head_start     (head_start),
       .head_gates     (head_gates),
       .head_op        (head_op),
       .head_first     (head_first),
+      .head_keep      (head_keep),
       .head_bank      (head_bank),
       .head_index     (head_index),
       .pop            (pop),
@@ -489,6 +502,7 @@ module kt_egress_sched_gcl
       .head_gates     (head_gates),
       .head_op        (head_op),
       .head_first     (head_first),
+      .head_keep      (head_keep),
       .head_bank      (head_bank),
       .head_index     (head_index),
       .pop            (pop),

@@ -17,6 +17,8 @@ module kt_egress_sched_gcl_chk
     input sched_time_t armed_base,
     input sched_time_t slot_start[LOOKAHEAD_ENTRIES],
     input logic reader_read,
+    input logic read_data,  // the entry that the reader read is on the RAM output
+    input logic [GCL_INTERVAL_W-1:0] read_interval,
     input logic read_bank,
     input logic entry_write,
     input logic write_bank,
@@ -78,6 +80,11 @@ module kt_egress_sched_gcl_chk
       push && reader_armed |-> push_start < armed_base)
   else $error("entry at %0d buffered behind the armed base %0d", push_start, armed_base);
 
+  // Entries of interval zero are skipped without a read.
+  a_read_interval :
+  assert property (@(posedge clk) disable iff (!rst_n) read_data |-> read_interval != '0)
+  else $error("the lookahead read an entry of interval zero");
+
   // The list being read and the bank being written are never the same.
   a_banks :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -100,25 +107,27 @@ module kt_egress_sched_gcl_chk
 endmodule
 
 bind kt_egress_sched_gcl kt_egress_sched_gcl_chk u_gcl_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .req         (req),
-    .ack         (ack),
-    .count       (u_lookahead.count_q),
-    .pop         (u_lookahead.pop),
-    .applied     (u_lookahead.applied_q),
-    .push        (u_lookahead.push),
-    .push_start  (u_lookahead.start_q),
-    .reader_armed(u_lookahead.armed_q),
-    .armed_base  (u_lookahead.armed_base_q),
-    .slot_start  (u_lookahead.slot_start),
-    .reader_read (u_lookahead.reader_read),
-    .read_bank   (u_lookahead.bank_q),
-    .entry_write (entry_write),
-    .write_bank  (!oper_bank),
-    .running     (walker_running),
-    .list_on     (list_on),
-    .gates       (gates),
-    .gate_default(gate_default_q),
-    .hold        (hold)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .req          (req),
+    .ack          (ack),
+    .count        (u_lookahead.count_q),
+    .pop          (u_lookahead.pop),
+    .applied      (u_lookahead.applied_q),
+    .push         (u_lookahead.push),
+    .push_start   (u_lookahead.start_q),
+    .reader_armed (u_lookahead.armed_q),
+    .armed_base   (u_lookahead.armed_base_q),
+    .slot_start   (u_lookahead.slot_start),
+    .reader_read  (u_lookahead.reader_read),
+    .read_data    (u_lookahead.data_q),
+    .read_interval(ram_data.interval),
+    .read_bank    (u_lookahead.bank_q),
+    .entry_write  (entry_write),
+    .write_bank   (!oper_bank),
+    .running      (walker_running),
+    .list_on      (list_on),
+    .gates        (gates),
+    .gate_default (gate_default_q),
+    .hold         (hold)
 );

@@ -6,6 +6,7 @@ module kt_egress_sched_lookahead
     localparam int unsigned INDEX_W   = $clog2(GCL_DEPTH),
     localparam int unsigned LENGTH_W  = INDEX_W + 1,
     localparam int unsigned ADDR_W    = INDEX_W + 1,
+    localparam int unsigned RAM_DEPTH = 2 ** ADDR_W,
     localparam int unsigned SLOTS     = LOOKAHEAD_ENTRIES
 ) (
     input logic        clk,
@@ -23,12 +24,13 @@ module kt_egress_sched_lookahead
     input logic        [      LENGTH_W-1:0] arm_length,
 
     // LIST RAM READ PORT
-    output logic                    ram_read,
-    output logic       [ADDR_W-1:0] ram_addr,
-    input  gcl_entry_t              ram_data,
-    input  logic                    host_read,  // held until granted
-    input  logic       [ADDR_W-1:0] host_addr,
-    output logic                    host_grant, // ram_data holds the entry one cycle later
+    output logic                       ram_read,
+    output logic       [   ADDR_W-1:0] ram_addr,
+    input  gcl_entry_t                 ram_data,
+    input  logic                       host_read,   // held until granted
+    input  logic       [   ADDR_W-1:0] host_addr,
+    output logic                       host_grant,  // ram_data holds the entry one cycle later
+    input  logic       [RAM_DEPTH-1:0] entry_zero,  // interval of zero, by RAM address
 
     // HEAD OF THE BUFFER
     output logic        [            1:0] head_valid,
@@ -37,6 +39,7 @@ module kt_egress_sched_lookahead
     output logic        [NUM_CLASSES-1:0] head_gates  [2],
     output logic        [            1:0] head_op     [2],
     output logic        [            1:0] head_first,       // first entry of a new list
+    output logic        [            1:0] head_keep,        // switchover that keeps the gates
     output logic        [            1:0] head_bank,
     output logic        [    INDEX_W-1:0] head_index  [2],
     input  logic        [            1:0] pop,
@@ -80,6 +83,8 @@ module kt_egress_sched_lookahead
   logic end_high_due_q;
   logic [GCL_INTERVAL_W-1:0] remain_q;  // cycle_end_q - start_q
   logic first_q;  // the next entry pushed opens a new list
+  logic switched_q;  // the reader switched over at the edge before
+  logic marker_due_q;  // the list has no interval, and its switchover is not yet buffered
   logic data_q;  // the entry at index_q arrives from the RAM
   logic fetched_q;  // the entry at index_q is in the fetch registers
   logic past_base_q;  // start_q at or after armed_base_q
@@ -89,7 +94,6 @@ module kt_egress_sched_lookahead
   // FETCH REGISTERS
   logic [NUM_CLASSES-1:0] fetched_gates_q;
   logic [1:0] fetched_op_q;
-  logic fetched_zero_q;  // interval of zero
   logic wrap_q;  // the entry is the last of its cycle
   logic [HALF_W:0] low_sum_q;  // low half of the start after it
   logic [GCL_INTERVAL_W-1:0] remain_less_q;  // remain_q less the interval
@@ -106,6 +110,7 @@ module kt_egress_sched_lookahead
   logic [NUM_CLASSES-1:0] slot_gates[SLOTS];
   logic [1:0] slot_op[SLOTS];
   logic [SLOTS-1:0] slot_first;
+  logic [SLOTS-1:0] slot_keep;
   logic [SLOTS-1:0] slot_bank;
   logic [INDEX_W-1:0] slot_index[SLOTS];
 
@@ -138,8 +143,9 @@ module kt_egress_sched_lookahead
   logic past_base;
   logic switch_over;
   logic reader_read;
+  logic marker_push;
 
-  assign busy = data_q || fetched_q || start_high_due_q || !settled_q;
+  assign busy = data_q || fetched_q || start_high_due_q || !settled_q || marker_due_q;
   assign past_base = !active_q || at_or_after(start_q, armed_base_q);
   assign switch_over = armed_q && armed_ready_q && (!active_q || past_base_q) && !busy;
   assign reader_read = active_q && !switch_over && !busy && (kept < COUNT_W'(SLOTS)) && !at_limit_q;
@@ -148,27 +154,101 @@ module kt_egress_sched_lookahead
   assign ram_addr = reader_read ? {bank_q, index_q} : host_addr;
   assign host_grant = host_read && !reader_read;
 
+  // NEXT ENTRY
+  // Entries of interval zero are never read. With each read, and from the start of the list
+  // at a switchover, the entry to read next is found from the zero bits in two stages: the
+  // groups of 16 entries that hold one, then the first of them in the first such group.
+  localparam int unsigned GROUP = INDEX_W < 4 ? 2 ** INDEX_W : 16;
+  localparam int unsigned GROUPS = (2 ** INDEX_W) / GROUP;
+
+  logic                search;
+  logic                search_bank;
+  logic [LENGTH_W-1:0] search_length;
+  logic [  GROUPS-1:0] group_live;
+  logic [  GROUPS-1:0] group_live_q;
+  logic [ INDEX_W-1:0] group_base;
+  logic [ INDEX_W-1:0] found_index;
+  logic                found_none;
+  logic [ INDEX_W-1:0] next_index_q;  // entry after index_q with an interval
+  logic [ INDEX_W-1:0] first_index_q;  // first entry of the list with an interval
+
+  assign search = reader_read || switch_over;
+  assign search_bank = switch_over ? armed_bank_q : bank_q;
+  assign search_length = switch_over ? armed_length_q : length_q;
+
+  always_comb begin
+    for (int group = 0; group < GROUPS; group++) begin
+      group_live[group] = 1'b0;
+      for (int member = 0; member < GROUP; member++) begin
+        if (!entry_zero[{search_bank, INDEX_W'(group * GROUP + member)}] &&
+            (switch_over || INDEX_W'(group * GROUP + member) > index_q) &&
+            LENGTH_W'(group * GROUP + member) < search_length) begin
+          group_live[group] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (search) begin
+      group_live_q <= group_live;
+    end
+  end
+
+  always_comb begin
+    group_base = '0;
+    for (int group = GROUPS - 1; group >= 0; group--) begin
+      if (group_live_q[group]) begin
+        group_base = INDEX_W'(group * GROUP);
+      end
+    end
+    found_index = group_base;
+    for (int member = GROUP - 1; member >= 0; member--) begin
+      if (!entry_zero[{bank_q, group_base | INDEX_W'(member)}] &&
+          (switched_q || (group_base | INDEX_W'(member)) > index_q) &&
+          LENGTH_W'(group_base | INDEX_W'(member)) < length_q) begin
+        found_index = group_base | INDEX_W'(member);
+      end
+    end
+  end
+
+  assign found_none = group_live_q == '0;
+
+  always_ff @(posedge clk) begin
+    if (data_q) begin
+      next_index_q <= found_index;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (switched_q) begin
+      first_index_q <= found_index;
+    end
+  end
+
   // ENTRY FROM THE RAM
   // The entry is registered with its sums and its cut before it moves the reader, to keep
   // the RAM's read path off the wide loads of the position and the cycle end.
   logic [GCL_INTERVAL_W-1:0] interval;
-  logic                      last_entry;
   logic                      cut;
   logic                      push;
 
   assign interval = ram_data.interval;
-  assign last_entry = LENGTH_W'(index_q) + LENGTH_W'(1) >= length_q;
   assign cut = interval >= remain_q;
-  assign push = fetched_q && !fetched_zero_q;
+  assign push = fetched_q || marker_push;
 
+  // A list without an interval buffers one marker at its base time instead of an entry,
+  // which switches the walker over and keeps the gates.
   always_ff @(posedge clk) begin
     if (data_q) begin
       fetched_gates_q <= ram_data.gates;
       fetched_op_q <= 2'(ram_data.op);
-      fetched_zero_q <= interval == '0;
-      wrap_q <= last_entry || cut;
+      wrap_q <= found_none || cut;
       low_sum_q <= prefix_sum({1'b0, start_q[HALF_W-1:0]}, FETCH_W'(interval), 1'b0);
       remain_less_q <= GCL_INTERVAL_W'(prefix_sum(FETCH_W'(remain_q), FETCH_W'(~interval), 1'b1));
+    end else if (switched_q && found_none) begin
+      fetched_gates_q <= '1;
+      fetched_op_q <= 2'(GCL_SET_GATES);
     end
   end
 
@@ -216,6 +296,8 @@ module kt_egress_sched_lookahead
       start_high_due_q <= 1'b0;
       data_q           <= 1'b0;
       fetched_q        <= 1'b0;
+      switched_q       <= 1'b0;
+      marker_due_q     <= 1'b0;
     end else if (stop) begin
       active_q         <= 1'b0;
       first_q          <= 1'b0;
@@ -223,6 +305,8 @@ module kt_egress_sched_lookahead
       start_high_due_q <= 1'b0;
       data_q           <= 1'b0;
       fetched_q        <= 1'b0;
+      switched_q       <= 1'b0;
+      marker_due_q     <= 1'b0;
     end else begin
       if (fetched_q || start_high_due_q) begin
         start_high_due_q <= fetched_q && !wrap_q && low_sum_q[HALF_W];
@@ -242,8 +326,18 @@ module kt_egress_sched_lookahead
       if (data_q || fetched_q) begin
         fetched_q <= data_q;
       end
+      if (switch_over || switched_q) begin
+        switched_q <= switch_over;
+      end
+      if (switched_q || marker_push) begin
+        marker_due_q <= switched_q && found_none;
+      end
     end
   end
+
+  // The marker waits for room and for the read limit, as an entry would.
+  assign marker_push = marker_due_q && settled_q && !at_limit_q &&
+      (!used_q[SLOTS-1] || applied_q != 2'd0);
 
   // COMPARES OF THE POSITION
   // In the cycle of a fetched entry they are taken from the start that follows it, so the
@@ -258,7 +352,7 @@ module kt_egress_sched_lookahead
 
   logic moved;
 
-  assign moved = stop || arm || switch_over || start_high_due_q;
+  assign moved = stop || arm || switch_over || start_high_due_q || marker_push;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -293,6 +387,8 @@ module kt_egress_sched_lookahead
     end
   end
 
+  // The position of a list without an interval is parked at never once its marker is
+  // buffered, so that it reads nothing and any list armed after it switches over at once.
   always_ff @(posedge clk) begin
     if (switch_over) begin
       bank_q   <= armed_bank_q;
@@ -301,14 +397,18 @@ module kt_egress_sched_lookahead
       index_q  <= '0;
       start_q  <= armed_base_q;
       remain_q <= armed_cycle_q;
+    end else if (switched_q) begin
+      index_q <= found_index;
     end else begin
       // The high half of a start takes its carry one edge late, and the reader waits for it.
       if (fetched_q) begin
-        index_q  <= wrap_q ? '0 : index_q + INDEX_W'(1);
+        index_q  <= wrap_q ? first_index_q : next_index_q;
         start_q  <= start_after;
         remain_q <= wrap_q ? cycle_q : remain_less_q;
       end else if (start_high_due_q) begin
         start_q[SCHED_TIME_W-1:HALF_W] <= start_q[SCHED_TIME_W-1:HALF_W] + HALF_W'(1);
+      end else if (marker_push) begin
+        start_q <= SCHED_TIME_NEVER;
       end
     end
   end
@@ -362,6 +462,7 @@ module kt_egress_sched_lookahead
         slot_gates[slot] <= fetched_gates_q;
         slot_op[slot]    <= fetched_op_q;
         slot_first[slot] <= first_q;
+        slot_keep[slot]  <= marker_due_q;
         slot_bank[slot]  <= bank_q;
         slot_index[slot] <= index_q;
       end else if (load_next) begin
@@ -369,6 +470,7 @@ module kt_egress_sched_lookahead
         slot_gates[slot] <= slot_gates[NEXT];
         slot_op[slot]    <= slot_op[NEXT];
         slot_first[slot] <= slot_first[NEXT];
+        slot_keep[slot]  <= slot_keep[NEXT];
         slot_bank[slot]  <= slot_bank[NEXT];
         slot_index[slot] <= slot_index[NEXT];
       end else if (load_after) begin
@@ -376,6 +478,7 @@ module kt_egress_sched_lookahead
         slot_gates[slot] <= slot_gates[AFTER];
         slot_op[slot]    <= slot_op[AFTER];
         slot_first[slot] <= slot_first[AFTER];
+        slot_keep[slot]  <= slot_keep[AFTER];
         slot_bank[slot]  <= slot_bank[AFTER];
         slot_index[slot] <= slot_index[AFTER];
       end
@@ -536,6 +639,7 @@ module kt_egress_sched_lookahead
           head_op[head]    = slot_op[head+1];
           head_index[head] = slot_index[head+1];
           head_first[head] = slot_first[head+1];
+          head_keep[head]  = slot_keep[head+1];
           head_bank[head]  = slot_bank[head+1];
           head_valid[head] = slot_valid[head+1];
         end
@@ -545,6 +649,7 @@ module kt_egress_sched_lookahead
           head_op[head]    = slot_op[head+2];
           head_index[head] = slot_index[head+2];
           head_first[head] = slot_first[head+2];
+          head_keep[head]  = slot_keep[head+2];
           head_bank[head]  = slot_bank[head+2];
           head_valid[head] = slot_valid[head+2];
         end
@@ -554,6 +659,7 @@ module kt_egress_sched_lookahead
           head_op[head]    = slot_op[head];
           head_index[head] = slot_index[head];
           head_first[head] = slot_first[head];
+          head_keep[head]  = slot_keep[head];
           head_bank[head]  = slot_bank[head];
           head_valid[head] = slot_valid[head];
         end

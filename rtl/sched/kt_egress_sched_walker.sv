@@ -18,6 +18,7 @@ module kt_egress_sched_walker
     input  logic        [NUM_CLASSES-1:0] head_gates  [2],
     input  logic        [            1:0] head_op     [2],
     input  logic        [            1:0] head_first,
+    input  logic        [            1:0] head_keep,
     input  logic        [            1:0] head_bank,
     input  logic        [    INDEX_W-1:0] head_index  [2],
     output logic        [            1:0] pop,
@@ -65,6 +66,13 @@ module kt_egress_sched_walker
   logic                          switch_next;
   logic                          hold_next;
 
+  // The gates after each head entry are chosen from registers alone, so the due compares
+  // only steer the last select. A switchover of a list without an interval keeps them.
+  logic        [NUM_CLASSES-1:0] head_result    [2];
+
+  assign head_result[0] = head_keep[0] ? gates_q : head_gates[0];
+  assign head_result[1] = head_keep[1] ? head_result[0] : head_gates[1];
+
   always_comb begin
     running_next = running_q;
     gates_next   = gates_q;
@@ -74,7 +82,7 @@ module kt_egress_sched_walker
     switch_next  = 1'b0;
     for (int head = 0; head < 2; head++) begin
       if (due[head]) begin
-        gates_next = head_gates[head];
+        gates_next = head_result[head];
         entry_next = head_index[head];
         if (head_first[head]) begin
           running_next = 1'b1;

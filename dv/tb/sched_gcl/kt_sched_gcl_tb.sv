@@ -2,7 +2,8 @@
 `timescale 1ns / 1ps
 
 module kt_sched_gcl_tb #(
-    parameter int unsigned GCL_DEPTH = 256
+    parameter int unsigned GCL_DEPTH = 256,
+    parameter bit STREAM_LIST = 1'b0
 );
   import kt_pkg::*;
 
@@ -123,7 +124,8 @@ module kt_sched_gcl_tb #(
   );
 
   kt_egress_sched_gcl #(
-      .GCL_DEPTH(GCL_DEPTH)
+      .GCL_DEPTH  (GCL_DEPTH),
+      .STREAM_LIST(STREAM_LIST)
   ) u_gcl (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -188,6 +190,7 @@ module kt_sched_gcl_tb #(
   logic [1:0] event_op[$];
   bit event_first[$];
   int event_index[$];
+  bit event_keep[$];  // switchover of a list without an interval
 
   // Model state in effect
   bit model_running = 1'b0;
@@ -200,10 +203,48 @@ module kt_sched_gcl_tb #(
   int model_switches = 0;
   int dut_switches = 0;
   int error_events = 0;
+  int list_reads = 0;  // reads of the list RAM by the lookahead
   int quiet = 0;
   longint unsigned stop_edge = 0;  // edge at which a requested stop takes effect, 0 none
   longint unsigned blackout_until = 0;  // no state checks up to this edge
 
+  function automatic bit has_interval(int list);
+    for (int index = 0; index < pool_length[list]; index++) begin
+      if (pool_interval[list][index] != 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void push_event(longint unsigned start, logic [NUM_CLASSES-1:0] entry_gates,
+                                     logic [1:0] op, bit first, int index, bit keep);
+    event_time.push_back(start);
+    event_gates.push_back(entry_gates);
+    event_op.push_back(op);
+    event_first.push_back(first);
+    event_index.push_back(index);
+    event_keep.push_back(keep);
+  endfunction
+
+  function automatic void drop_last_event();
+    void'(event_time.pop_back());
+    void'(event_gates.pop_back());
+    void'(event_op.pop_back());
+    void'(event_first.pop_back());
+    void'(event_index.pop_back());
+    void'(event_keep.pop_back());
+  endfunction
+
+  function automatic void drop_first_event();
+    void'(event_time.pop_front());
+    void'(event_gates.pop_front());
+    void'(event_op.pop_front());
+    void'(event_first.pop_front());
+    void'(event_index.pop_front());
+    void'(event_keep.pop_front());
+  endfunction
+
+  // A list without an interval switches over at its base and keeps the gates, and nothing
+  // follows until the next list.
   function automatic void expand_until(longint unsigned limit);
     int spins = 0;
     forever begin
@@ -216,15 +257,16 @@ module kt_sched_gcl_tb #(
         expand_offset      = 0;
         expand_index       = 0;
         expand_first       = 1'b1;
+        if (!has_interval(model_list)) begin
+          push_event(pool_base[model_list], '1, 2'(GCL_SET_GATES), 1'b1, 0, 1'b1);
+          model_list = -1;
+        end
         continue;
       end
       if (expand_cycle_start + expand_offset > limit) return;
       if (pool_interval[model_list][expand_index] != 0) begin
-        event_time.push_back(expand_cycle_start + expand_offset);
-        event_gates.push_back(pool_gates[model_list][expand_index]);
-        event_op.push_back(pool_op[model_list][expand_index]);
-        event_first.push_back(expand_first);
-        event_index.push_back(expand_index);
+        push_event(expand_cycle_start + expand_offset, pool_gates[model_list][expand_index],
+                   pool_op[model_list][expand_index], expand_first, expand_index, 1'b0);
         expand_first = 1'b0;
       end
       expand_offset += pool_interval[model_list][expand_index];
@@ -246,11 +288,7 @@ module kt_sched_gcl_tb #(
   function automatic void model_arm(int list);
     // Entries of the running list at or after the base time are not reached.
     while (event_time.size() > 0 && event_time[$] >= pool_base[list]) begin
-      void'(event_time.pop_back());
-      void'(event_gates.pop_back());
-      void'(event_op.pop_back());
-      void'(event_first.pop_back());
-      void'(event_index.pop_back());
+      drop_last_event();
     end
     model_armed = list;
     model_status_armed = 1'b1;
@@ -270,6 +308,7 @@ module kt_sched_gcl_tb #(
     event_op.delete();
     event_first.delete();
     event_index.delete();
+    event_keep.delete();
     quiet = 0;
   endfunction
 
@@ -332,7 +371,11 @@ module kt_sched_gcl_tb #(
       landing = real'(exact - (wide_t'(event_time[0]) << 32)) / 4294967296.0;
       if (landing > worst_landing) worst_landing = landing;
       events_landed++;
-      model_gates = event_gates[0];
+      if (!event_keep[0]) begin
+        model_gates = event_gates[0];
+      end else if (!model_running) begin
+        model_gates = model_default;
+      end
       model_entry = event_index[0];
       if (event_first[0]) begin
         model_running = 1'b1;
@@ -346,11 +389,7 @@ module kt_sched_gcl_tb #(
       end else if (event_op[0] == 2'(GCL_SET_AND_RELEASE)) begin
         model_window = 1'b0;
       end
-      void'(event_time.pop_front());
-      void'(event_gates.pop_front());
-      void'(event_op.pop_front());
-      void'(event_first.pop_front());
-      void'(event_index.pop_front());
+      drop_first_event();
       applied_edges.push_back(cycle);
       if (applied_edges.size() > LOOKAHEAD_ENTRIES) void'(applied_edges.pop_front());
       quiet = 0;
@@ -499,6 +538,7 @@ module kt_sched_gcl_tb #(
     end
     window_start_q = window_start;
     if (switch_event) dut_switches++;
+    if (u_gcl.u_lookahead.reader_read) list_reads++;
     if (error_event) error_events++;
     if (quiet < 1_000_000) quiet++;
   end
@@ -569,10 +609,11 @@ module kt_sched_gcl_tb #(
     return list;
   endfunction
 
+  // The stream list stores no operation.
   function automatic void set_entry(int list, int index, logic [NUM_CLASSES-1:0] entry_gates,
                                     logic [1:0] op, longint unsigned interval);
     pool_gates[list][index] = entry_gates;
-    pool_op[list][index] = op;
+    pool_op[list][index] = STREAM_LIST ? 2'(GCL_SET_GATES) : op;
     pool_interval[list][index] = interval;
   endfunction
 
@@ -623,7 +664,9 @@ module kt_sched_gcl_tb #(
     write_word(GATE_CTL, STOP);
   endtask
 
+  // The stream list has no guard band.
   task automatic set_guard(longint unsigned band);
+    if (STREAM_LIST) return;
     write_word(GUARD_BAND, 32'(band));
     @(negedge clk);
     apply = 1'b1;

@@ -215,6 +215,186 @@ task automatic test_hold_span(int short_entries);
   wait_until(base + 20 * 3000);
 endtask
 
+// Entries of interval zero between the window's SET_AND_HOLD entry and the entry eight
+// before it, which starts 17 ns before H (20 ns with a guard band of 285 ns). HOLD must rise
+// at the edge at which H is reached.
+task automatic test_zero_hold(longint unsigned band, int zeros);
+  int list;
+  int index;
+  longint unsigned base;
+  set_guard(band);
+  list = new_list(3805, zeros + 11);
+  set_entry(list, 0, 8'h01, SET, 1000);
+  set_entry(list, 1, 8'h02, SET, 200);
+  for (index = 2; index < 9; index++) begin
+    set_entry(list, index, 8'(index * 37), SET, 15);
+  end
+  for (index = 9; index < zeros + 9; index++) begin
+    set_entry(list, index, 8'h77, SET, 0);
+  end
+  set_entry(list, zeros + 9, 8'h80, SET_HOLD, 300);
+  set_entry(list, zeros + 10, 8'h7F, SET_RELEASE, 2000);
+  start_list(list, 8000, base);
+  wait_until(base + 20 * 3805);
+endtask
+
+// A window at the start of each cycle, with the eight entries before it at the end of the
+// cycle before and entries of interval zero at the end and the start of the list.
+task automatic test_zero_ends();
+  int list;
+  longint unsigned base;
+  set_guard(288);
+  list = new_list(2105, 12);
+  set_entry(list, 0, 8'h55, SET_HOLD, 0);
+  set_entry(list, 1, 8'h80, SET_HOLD, 300);
+  set_entry(list, 2, 8'h7F, SET_RELEASE, 1500);
+  set_entry(list, 3, 8'h02, SET, 195);
+  for (int index = 4; index < 11; index++) begin
+    set_entry(list, index, 8'(index * 37), SET, 15);
+  end
+  set_entry(list, 11, 8'hAA, SET_RELEASE, 0);
+  start_list(list, 8000, base);
+  wait_until(base + 30 * 2105);
+endtask
+
+// A list whose last entry has interval zero, switched over to one that opens with two such
+// entries and a window at its base, whose eight entries before are those of the old list.
+task automatic test_zero_switch();
+  int first;
+  int second;
+  longint unsigned base;
+  longint unsigned next_base;
+  logic [31:0] status;
+  set_guard(288);
+  first = new_list(1305, 10);
+  set_entry(first, 0, 8'hFF, SET, 1000);
+  set_entry(first, 1, 8'h02, SET, 195);
+  for (int index = 2; index < 9; index++) begin
+    set_entry(first, index, 8'(index * 37), SET, 15);
+  end
+  set_entry(first, 9, 8'h33, SET_HOLD, 0);
+  start_list(first, 6000, base);
+  wait_until(base + 3 * 1305);
+  second = new_list(1500, 4);
+  set_entry(second, 0, 8'h11, SET_HOLD, 0);
+  set_entry(second, 1, 8'h22, SET_RELEASE, 0);
+  set_entry(second, 2, 8'h80, SET_HOLD, 300);
+  set_entry(second, 3, 8'h7F, SET_RELEASE, 1000);
+  write_list(second);
+  next_base = base;
+  while (next_base < time_ns() + 6000) next_base += 1305;
+  arm_list(second, next_base, status);
+  expect_status(status, ARMED, 1'b1, "second list not armed");
+  wait_until(next_base + 20 * 1500);
+  checks++;
+  if (dut_switches != 2) fail($sformatf("%0d switchovers, expected 2", dut_switches));
+endtask
+
+// Entries of interval zero only: the banks swap at the base, the list runs, the switchover
+// event is raised, the gates keep their states and the list RAM is not read again.
+function automatic int zero_list();
+  int list = new_list(1000, 3);
+  set_entry(list, 0, 8'h0F, SET, 0);
+  set_entry(list, 1, 8'hF0, SET_HOLD, 0);
+  set_entry(list, 2, 8'h33, SET_RELEASE, 0);
+  return list;
+endfunction
+
+task automatic expect_idle_times();
+  checks++;
+  for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+    if (close_time[class_index] != SCHED_TIME_NEVER) begin
+      fail($sformatf("close time of class %0d is %0d under a list without an interval",
+                     class_index, close_time[class_index]));
+    end
+  end
+  if (window_start != SCHED_TIME_NEVER || hold_time != SCHED_TIME_NEVER) begin
+    fail("window or HOLD time set under a list without an interval");
+  end
+endtask
+
+task automatic test_all_zero();
+  int list;
+  int reads;
+  longint unsigned base;
+  logic [31:0] status;
+  @(negedge clk);
+  blackout_until = cycle + 8;
+  model_default = 8'h3C;
+  write_word(GATE_DEFAULT, 32'h3C);
+  list = zero_list();
+  write_list(list);
+  reads = list_reads;
+  base = time_ns() + 8000;
+  arm_list(list, base, status);
+  expect_status(status, ARMED, 1'b1, "list not armed");
+  wait_until(base - 100);
+  read_word(GATE_STATUS, status);
+  expect_status(status, RUNNING, 1'b0, "running before the base");
+  wait_until(base + 3000);
+  read_word(GATE_STATUS, status);
+  checks++;
+  if (status != 32'h003C_0005) fail($sformatf("GATE_STATUS %08x, expected 003c0005", status));
+  checks++;
+  if (dut_switches != 1) fail($sformatf("%0d switchovers, expected 1", dut_switches));
+  checks++;
+  if (list_reads != reads) fail($sformatf("%0d list reads since the arming", list_reads - reads));
+  expect_idle_times();
+
+  // GATE_DEFAULT no longer reaches the gates, and STOP ends the list.
+  write_word(GATE_DEFAULT, 32'hC3);
+  wait_edges(4);
+  checks++;
+  if (gates != 8'h3C) fail($sformatf("gates %02x, expected 3c", gates));
+  model_default = 8'hC3;
+  stop_list();
+  wait_edges(8);
+  read_word(GATE_STATUS, status);
+  checks++;
+  if (status != 32'h00C3_0004) fail($sformatf("GATE_STATUS %08x after STOP, expected 00c30004",
+                                               status));
+endtask
+
+// The same list armed behind a running list, at a base inside its express window, then a
+// list with intervals armed behind it.
+task automatic test_all_zero_running();
+  int first;
+  int second;
+  int third;
+  int reads;
+  longint unsigned base;
+  longint unsigned next_base;
+  logic [31:0] status;
+  first = plain_list(4000, 700, 1100, 900, 1300);
+  start_list(first, 6000, base);
+  wait_until(base + 2 * 4000 + 300);
+  second = zero_list();
+  write_list(second);
+  next_base = base + 4 * 4000 + 1200;
+  arm_list(second, next_base, status);
+  expect_status(status, ARMED, 1'b1, "list without an interval not armed");
+  wait_until(next_base + 3000);
+  reads = list_reads;
+  read_word(GATE_STATUS, status);
+  checks++;
+  if (status != 32'h0080_0001) fail($sformatf("GATE_STATUS %08x, expected 00800001", status));
+  expect_idle_times();
+  wait_until(next_base + 6000);
+  checks++;
+  if (list_reads != reads) fail($sformatf("%0d list reads under a list without an interval",
+                                           list_reads - reads));
+  third = plain_list(2500, 400, 600, 700, 500);
+  write_list(third);
+  base = time_ns() + 5000;
+  arm_list(third, base, status);
+  expect_status(status, ARMED, 1'b1, "list after the one without an interval not armed");
+  wait_until(base + 10 * 2500);
+  read_word(GATE_STATUS, status);
+  expect_status(status, OPER_BANK, 1'b1, "third list not in bank 1");
+  checks++;
+  if (dut_switches != 3) fail($sformatf("%0d switchovers, expected 3", dut_switches));
+endtask
+
 task automatic test_errors();
   int list;
   longint unsigned base;
@@ -500,6 +680,13 @@ task automatic run_test(string name);
     "hold_first": test_hold_first();
     "hold_bound": test_hold_span(7);
     "hold_past": test_hold_span(8);
+    "zero_hold": test_zero_hold(288, 1);
+    "zero_hold_285": test_zero_hold(285, 1);
+    "zero_run": test_zero_hold(288, 4);
+    "zero_ends": test_zero_ends();
+    "zero_switch": test_zero_switch();
+    "all_zero": test_all_zero();
+    "all_zero_running": test_all_zero_running();
     "errors": test_errors();
     "stop": test_stop();
     "step": test_step();

@@ -9,13 +9,20 @@ SCHED_GCL_TB_CHK := rtl/sched/kt_egress_sched_gcl_chk.sv rtl/sched/kt_egress_sch
 	rtl/common/kt_ram_access_chk.sv
 SCHED_GCL_TB_SOURCES := dv/tb/sched_gcl/kt_sched_gcl_tb.sv
 SCHED_GCL_TB_TESTS := plain short_sum long_sum exact_sum zero short halves halves_end switchover hold_first hold_bound hold_past errors stop step \
-	random workload horizon clock
+	random workload horizon clock zero_hold zero_hold_285 zero_run zero_ends zero_switch all_zero \
+	all_zero_running
 
 # The default depth runs every test, the smallest depth all but the workload and horizon,
-# whose lists do not depend on the depth.
-SCHED_GCL_TB_DEPTHS := 256 16
-SCHED_GCL_TB_TESTS_256 := $(SCHED_GCL_TB_TESTS)
-SCHED_GCL_TB_TESTS_16 := $(filter-out workload horizon,$(SCHED_GCL_TB_TESTS))
+# whose lists do not depend on the depth. The stream list, built at the default depth, runs
+# the tests of intervals of zero and a few others, without their HOLD.
+SCHED_GCL_TB_BUILDS := d256 d16 stream
+SCHED_GCL_TB_PARAMS_d256 := -GGCL_DEPTH=256
+SCHED_GCL_TB_PARAMS_d16 := -GGCL_DEPTH=16
+SCHED_GCL_TB_PARAMS_stream := -GGCL_DEPTH=256 -GSTREAM_LIST=1
+SCHED_GCL_TB_TESTS_d256 := $(SCHED_GCL_TB_TESTS)
+SCHED_GCL_TB_TESTS_d16 := $(filter-out workload horizon,$(SCHED_GCL_TB_TESTS))
+SCHED_GCL_TB_TESTS_stream := plain zero switchover stop random zero_ends zero_switch all_zero \
+	all_zero_running
 SCHED_GCL_TB_SEEDS := 1 2 3
 
 # Tests that fail on the current design, named in the scheduler note. They still run, and
@@ -26,28 +33,29 @@ TEST_TARGETS += test-sched_gcl
 
 .PHONY: test-sched_gcl
 
-sched_gcl_tb_dir = $(SCHED_GCL_TB_DIR)_d$(1)
+sched_gcl_tb_dir = $(SCHED_GCL_TB_DIR)_$(1)
 
 define sched_gcl_tb_build
 $(call sched_gcl_tb_dir,$(1))/Vkt_sched_gcl_tb: $(SCHED_GCL_TB_RTL) $(SCHED_GCL_TB_CHK) \
 		$(SCHED_GCL_TB_SOURCES) dv/tb/sched_gcl/kt_sched_gcl_tb_tests.svh
 	mkdir -p $(call sched_gcl_tb_dir,$(1))
-	$(VERILATE) $(VERILATE_FLAGS) --binary --top-module kt_sched_gcl_tb -GGCL_DEPTH=$(1) \
+	$(VERILATE) $(VERILATE_FLAGS) --binary --top-module kt_sched_gcl_tb $(SCHED_GCL_TB_PARAMS_$(1)) \
 		-Mdir $(call sched_gcl_tb_dir,$(1)) +incdir+dv/tb/sched_gcl $(SCHED_GCL_TB_RTL) \
 		$(SCHED_GCL_TB_CHK) $(SCHED_GCL_TB_SOURCES)
 endef
-$(foreach depth,$(SCHED_GCL_TB_DEPTHS),$(eval $(call sched_gcl_tb_build,$(depth))))
+$(foreach build,$(SCHED_GCL_TB_BUILDS),$(eval $(call sched_gcl_tb_build,$(build))))
 
 # Each test runs in its own process. The random test runs over several seeds.
-test-sched_gcl: $(foreach depth,$(SCHED_GCL_TB_DEPTHS),$(call sched_gcl_tb_dir,$(depth))/Vkt_sched_gcl_tb)
+test-sched_gcl: $(foreach build,$(SCHED_GCL_TB_BUILDS),$(call sched_gcl_tb_dir,$(build))/Vkt_sched_gcl_tb)
 	@failed=0; \
-	for depth in $(SCHED_GCL_TB_DEPTHS); do \
-		dir=$(SCHED_GCL_TB_DIR)_d$$depth; \
-		case $$depth in 256) tests="$(SCHED_GCL_TB_TESTS_256)";; *) tests="$(SCHED_GCL_TB_TESTS_16)";; esac; \
+	for build in $(SCHED_GCL_TB_BUILDS); do \
+		dir=$(SCHED_GCL_TB_DIR)_$$build; \
+		case $$build in d256) tests="$(SCHED_GCL_TB_TESTS_d256)";; d16) tests="$(SCHED_GCL_TB_TESTS_d16)";; \
+			*) tests="$(SCHED_GCL_TB_TESTS_stream)";; esac; \
 		for test in $$tests; do \
 			seeds=1; [ $$test = random ] && seeds="$(SCHED_GCL_TB_SEEDS)"; \
 			for seed in $$seeds; do \
-				name=sched_gcl_d$${depth}_$$test; [ $$test = random ] && name=$${name}_s$$seed; \
+				name=sched_gcl_$${build}_$$test; [ $$test = random ] && name=$${name}_s$$seed; \
 				log=$$dir/$$test.$$seed.log; \
 				if $$dir/Vkt_sched_gcl_tb +test=$$test +seed=$$seed +verilator+rand+reset+2 \
 						> $$log 2>&1 && grep -q '^TEST PASSED' $$log; then \
