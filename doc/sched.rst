@@ -105,6 +105,11 @@ running sums, so no error builds up over cycles.
   the rest of the list is skipped in that cycle.
 * An entry with an interval of zero is skipped and has no effect.
 
+A list whose intervals are all zero still switches over at ``B``. It ends any express
+window there and leaves the gates in the states they had at ``B`` until it is stopped or
+the next list takes over. While it runs, ``ENTRY`` of ``GATE_STATUS`` reads 0 and
+``GATE_DEFAULT`` does not reach the gates.
+
 While no list runs and none is armed (after reset, after ``STOP`` or after a step), the
 gates take ``GATE_DEFAULT`` (reset 0xFF, all open), HOLD from the schedule is released, and
 the fit checks see no gate close and no express window, which is the behavior of release 1.
@@ -128,18 +133,31 @@ A lookahead reader per port is the only reader of its list RAM. It computes the 
 of each entry as above and keeps the next ``LOOKAHEAD_ENTRIES`` (8) entries, with their
 start times, in registers, reading one entry every three core cycles (five where a start
 crosses a multiple of 2^32 ns). Each entry is registered from the RAM with its sums before it
-is buffered. Entries with an interval of zero are not buffered. It reads no entry that starts ``ARM_LEAD_NS`` (4,096 ns)
+is buffered. It reads no entry that starts ``ARM_LEAD_NS`` (4,096 ns)
 or more after the time, so no buffered entry can start at or after the base time of a list
 that arming still accepts. When a list is armed it reads across the base time into the new
 list, so the first entries of the new list are in the buffer before ``B``.
+
+Entries with an interval of zero are neither read nor buffered, and they cost the reader no
+time. A bit per RAM entry, written with the entry, marks an interval of zero. While an
+entry is read, the next entry of the list whose interval is not zero is found from these
+bits in two register stages (the groups of 16 entries that hold one, then the first of
+them in the first such group), and if there is none the entry read is the last of its
+cycle. At a switchover the first such entry of the new list is found in the same way,
+within the cycles in which the reader waits for its compares to follow the base time.
 
 The walker takes entries from the head of that buffer. When the start time of the next
 entry is reached, it loads the entry's gate states and operation, so ``gates`` and the
 scheduled HOLD change on that edge. Two entries that start on one edge take effect in that
 edge in list order, so only the later one is seen. A third entry that starts within the same
 core cycle takes effect one edge late. The switchover takes effect with the first entry of
-the new list whose interval is not zero, so a list whose intervals are all zero never
-switches over.
+the new list, which starts at ``B``. A list whose intervals are all zero has no entry to
+buffer, so the lookahead buffers a marker at ``B`` in its place, which switches the walker
+over and keeps the gates. Its reader is then parked at ``SCHED_TIME_NEVER``, so it reads
+nothing more, the close times, ``W`` and ``H`` are ``SCHED_TIME_NEVER``, and a list armed
+after it is read at once. ``make test-sched_gcl`` checks such a list with and without a
+list running before it, for a port and for the stream list (tests ``all_zero`` and
+``all_zero_running``).
 
 From the buffer the lookahead derives, every cycle and for each port:
 
@@ -192,10 +210,10 @@ ends, HOLD stays high. ``mm.hold`` of the port is the scheduled HOLD or the ``HO
 HOLD rises on time when the window's ``SET_AND_HOLD`` entry is buffered at least three edges
 before the edge at which ``H`` is reached (``W`` is found from the buffer, ``H`` one edge
 later, and HOLD compares it with the time). The lookahead keeps eight entries ahead of the
-walker's entry in progress and reads one entry every three core cycles. Counting only
-entries whose interval is not zero, the window's entry ``k`` is therefore read when entry
-``k - 8`` takes effect and is buffered three edges later, so HOLD rises at the later of
-two edges:
+walker's entry in progress, reads one entry every three core cycles and skips entries of
+interval zero without a read. Counting only entries whose interval is not zero, the
+window's entry ``k`` is therefore read when entry ``k - 8`` takes effect and is buffered
+three edges later, so HOLD rises at the later of two edges:
 
 * the edge at which ``H`` is reached,
 * the sixth edge after the one at which entry ``k - 8`` takes effect.
@@ -209,7 +227,13 @@ is reached. This holds while the reader keeps up with the walker, which it does 
 entries before ``k - 8`` last at least three core cycles each (five where a start crosses a
 multiple of 2^32 ns). A guard band within about 25 ns of ``ARM_LEAD_NS`` delays the read of
 entry ``k`` by the read limit as well. ``make test-sched_gcl`` checks a list at the bound
-and one entry past it (tests ``hold_bound`` and ``hold_past``).
+and one entry past it (tests ``hold_bound`` and ``hold_past``), and lists at the bound with
+entries of interval zero between entry ``k - 8`` and the window's entry: one just before
+it with guard bands of 288 and 285 ns (entry ``k - 8`` 17 and 20 ns before ``H``), four in
+a row, one at each end of the list, and one at the end of a list and two at the start of
+the next across a switchover (tests ``zero_hold``, ``zero_hold_285``, ``zero_run``,
+``zero_ends`` and ``zero_switch``). HOLD rises at the edge at which ``H`` is reached in
+every cycle of each.
 
 The next window is found two cycles behind the walker, so after a window that lasts a
 single core cycle HOLD can stay high for one more cycle.

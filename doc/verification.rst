@@ -741,10 +741,9 @@ For HOLD, ``doc/sched.rst`` says that the window's entry ``k`` is read when entr
 ``k - 8`` takes effect, counting only entries whose interval is not zero, so HOLD rises at
 the later of the edge that reaches ``H`` and the sixth edge after entry ``k - 8`` takes
 effect. Worked out from the lookahead's description alone, the bound comes to the same
-span (at most seven entries after ``H - 16.7 ns`` and before ``W``). Our reading differs in
-one point. An entry of interval zero is not buffered but is still read, so it takes a read
-of three cycles, and one between entry ``k - 8`` and the window's entry delays the rise.
-``hold_bound_zero`` is that case. The gate list model gives
+span (at most seven entries after ``H - 16.7 ns`` and before ``W``). ``hold_bound_zero``
+puts an entry of interval zero between entry ``k - 8`` and the window's entry. The
+lookahead skips it without a read, so it must not delay the rise. The gate list model gives
 the span and entry ``k - 8`` of every window (``entries_before``, ``entry_back``), and the
 test computes the edge at which HOLD must rise from them. A rise passes within one edge of
 it, and exactly one rise is allowed per window.

@@ -61,7 +61,7 @@ TOP_TESTS += $(TOP_STREAM_TESTS)
 
 # Tests that fail on the current design, listed in the README's known issues. They still
 # run, and their failure is reported without failing the target.
-TOP_KNOWN_FAIL := hold_bound_zero
+TOP_KNOWN_FAIL :=
 
 # More start states: every flop starts at random values drawn from the seed
 TOP_START_SEEDS := 2 3 4 5 6

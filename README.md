@@ -330,11 +330,11 @@ found by a test, a proof or a reading of the design.
   frame is still refused for its credit if its shaper's settings are applied between its
   pick and its start.
 - Gate lists (`doc/sched.rst`): the scheduled HOLD rises on time only when at most seven
-  entries start between 16.7 ns before ``H`` and the window. With more, it rises six core
-  cycles after the eighth entry before the window's SET_AND_HOLD entry takes effect
-  (`make test-sched_gcl` hold_bound, hold_past). A third entry within one core cycle takes
-  effect one edge late, HOLD can stay high one cycle after a one-cycle window, and a list whose intervals
-  are all zero never switches over. A step of the PTP time stops the lists, and software
+  entries whose interval is not zero start between 16.7 ns before ``H`` and the window.
+  With more, it rises six core cycles after the eighth such entry before the window's
+  SET_AND_HOLD entry takes effect (`make test-sched_gcl` hold_bound, hold_past). A third
+  entry within one core cycle takes effect one edge late, and HOLD can stay high one cycle
+  after a one-cycle window. A step of the PTP time stops the lists, and software
   arms them again. The unit testbench of the gate lists and its model were written
   together from the specification. The top-level gate tests and their model were written
   apart from the RTL.
@@ -447,12 +447,6 @@ found by a test, a proof or a reading of the design.
   (`make test-tx_mm`) and the CPU stream's abort beat (`make test-host`). The FIFO fault
   that the earlier handshake had was not reproduced by the top-level reset burst tests,
   which at the ports cannot push words within a few edges of a second read-side reset.
-- HOLD with an entry of interval zero ahead of a window (`make test-top`, `hold_bound_zero`,
-  a known failure): `doc/sched.rst` counts only entries whose interval is not zero when it
-  finds entry ``k - 8``, whose start decides when HOLD rises. An entry of interval zero
-  just before the window's SET_AND_HOLD entry still delays the rise, by three and two core
-  cycles where entry ``k - 8`` starts 17 and 20 ns before ``H``, so HOLD is late with seven
-  entries in the span.
 - The count of two-step frames that find the transmit tag queue full is checked at the top
   level only at zero (`time_two_step_full`). By the latencies of `doc/tx_mm.rst` a flagged
   frame's tag waits at most about 140 ns and flagged frames on the pins are at least
