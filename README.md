@@ -443,10 +443,27 @@ found by a test, a proof or a reading of the design.
   (10, 27 and 43), see `doc/mutants.rst`.
 - The six link partners and the switch's expected values share one C++ MAC Merge model,
   so a misreading of IEEE 802.3br in it would pass on both sides of every link.
-- Not reachable from the ports, so tested only in the unit testbenches: transmit underrun
-  (`make test-tx_mm`) and the CPU stream's abort beat (`make test-host`). The FIFO fault
+- Not reachable from the ports, so tested only in the unit testbench: the CPU stream's
+  abort beat (`make test-host`). The FIFO fault
   that the earlier handshake had was not reproduced by the top-level reset burst tests,
   which at the ports cannot push words within a few edges of a second read-side reset.
+- A pMAC frame started behind express cell reads can run its transmit FIFO dry and is lost
+  (`make test-top`, `underrun_gate_default`, a known failure): with preemption not active,
+  four CPU frames queued behind closed gates on every port and `GATE_DEFAULT` opening the
+  ports six core cycles apart, port 2 ends the 189-octet class-6 frame after 120 octets
+  with /E/, `TX_UNDERRUNS` counts 1 and the frame never arrives.
+- The same frames released by lists whose base times lie 1 to 40 ns apart from port to
+  port (`make test-top`, `underrun_gate_lists`, a known failure): 2 of 16 rounds lose the
+  class-6 frame on one or two ports by an underrun.
+- HOLD is late behind an entry of interval zero just ahead of the window's entry also where
+  entry ``k - 8`` starts at least 16.7 ns before ``H`` (`make test-top`, `hold_zero_ahead`,
+  a known failure): with entries 2 to 8 of 15 ns, a zero entry and the window, HOLD rises
+  3 core cycles after ``H`` in every cycle with a guard band of 288 ns (entry ``k - 8`` 17 ns
+  ahead) and 1 to 2 with 285 ns (20 ns ahead).
+- A list whose intervals are all zero is armed but never switches over (`make test-top`,
+  `gate_zero_list`, a known failure): with cycle times of 500 and 3,000 ns, `GATE_STATUS`
+  still reads `ARMED` 3 us after the base time, no switchover event is raised, and an entry
+  write is refused with `ERR_BUSY` until `STOP`.
 - The count of two-step frames that find the transmit tag queue full is checked at the top
   level only at zero (`time_two_step_full`). By the latencies of `doc/tx_mm.rst` a flagged
   frame's tag waits at most about 140 ns and flagged frames on the pins are at least
