@@ -847,12 +847,12 @@ undoes each one with a second step after its mark and takes no frame in between.
        preemptable octet 84.0 ns after HOLD at most
      - 34 s
    * - ``hold_bound_zero``
-     - Fails: HOLD rose 3 and 2 edges late where entry ``k - 8`` started 17 and 20 ns
-       before ``H``, on time at the other seven leads
-     - 31 s
+     - Port 1: 9 windows, every rise at the edge that reaches ``H``, 93 gate changes and
+       HOLD falls, 0 off, the last preemptable octet 84.7 ns after HOLD at most
+     - 22 s
    * - ``hold_zero_ahead``
-     - Fails: HOLD rose 3 edges after ``H`` in all 4 cycles with 288 ns, and 2, 1, 2 and 2
-       edges after it with 285 ns. 96 gate changes and HOLD falls, 0 off
+     - Every rise at the edge that reaches ``H`` in all 4 cycles with 288 and with 285 ns.
+       96 gate changes and HOLD falls, 0 off
      - 18 s
    * - ``time_two_step_full``
      - 43 flagged frames, 37 entries, 6 frames dropped at the reset, one frame cut, the
@@ -1449,12 +1449,10 @@ Known failures
 
 A test that fails on the design is listed in ``TOP_KNOWN_FAIL`` in
 ``dv/tb/top/test.mk``. It still runs and prints ``RESULT KNOWN-FAIL`` without failing the
-target. The list holds ``hold_bound_zero``, whose HOLD rises late behind an entry of
-interval zero (``time_rx_stamps`` left it once every domain locked within 40 us of a step
-with the clocks 100 ppm off), ``hold_zero_ahead``, in which it rises late where the rule
-gives the edge of ``H``, ``gate_zero_list``, whose list of zero intervals never switches
-over, and ``underrun_gate_default`` and ``underrun_gate_lists``, in which a pMAC frame
-behind express frames underruns its transmit FIFO and is lost. Every other run passes,
+target. The list holds ``underrun_gate_default`` and ``underrun_gate_lists``, in which a
+pMAC frame behind express frames underruns its transmit FIFO and is lost
+(``time_rx_stamps`` left it once every domain locked within 40 us of a step with the clocks
+100 ppm off). Every other run passes,
 and ``smoke`` passes on the start-state seeds 1 to 6 that CI runs.
 
 ``reset_bursts`` (seeds 1 to 7) and ``core_reset_bursts`` (seeds 1 to 3) did not show the

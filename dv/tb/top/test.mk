@@ -66,7 +66,7 @@ TOP_TESTS += $(TOP_STREAM_TESTS)
 
 # Tests that fail on the current design, listed in the README's known issues. They still
 # run, and their failure is reported without failing the target.
-TOP_KNOWN_FAIL := underrun_gate_default underrun_gate_lists hold_zero_ahead gate_zero_list
+TOP_KNOWN_FAIL := underrun_gate_default underrun_gate_lists
 
 # More start states: every flop starts at random values drawn from the seed
 TOP_START_SEEDS := 2 3 4 5 6

@@ -455,15 +455,6 @@ found by a test, a proof or a reading of the design.
 - The same frames released by lists whose base times lie 1 to 40 ns apart from port to
   port (`make test-top`, `underrun_gate_lists`, a known failure): 2 of 16 rounds lose the
   class-6 frame on one or two ports by an underrun.
-- HOLD is late behind an entry of interval zero just ahead of the window's entry also where
-  entry ``k - 8`` starts at least 16.7 ns before ``H`` (`make test-top`, `hold_zero_ahead`,
-  a known failure): with entries 2 to 8 of 15 ns, a zero entry and the window, HOLD rises
-  3 core cycles after ``H`` in every cycle with a guard band of 288 ns (entry ``k - 8`` 17 ns
-  ahead) and 1 to 2 with 285 ns (20 ns ahead).
-- A list whose intervals are all zero is armed but never switches over (`make test-top`,
-  `gate_zero_list`, a known failure): with cycle times of 500 and 3,000 ns, `GATE_STATUS`
-  still reads `ARMED` 3 us after the base time, no switchover event is raised, and an entry
-  write is refused with `ERR_BUSY` until `STOP`.
 - The count of two-step frames that find the transmit tag queue full is checked at the top
   level only at zero (`time_two_step_full`). By the latencies of `doc/tx_mm.rst` a flagged
   frame's tag waits at most about 140 ns and flagged frames on the pins are at least
