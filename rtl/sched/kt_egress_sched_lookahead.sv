@@ -158,12 +158,21 @@ module kt_egress_sched_lookahead
   // Entries of interval zero are never read. With each read, and from the start of the list
   // at a switchover, the entry to read next is found from the zero bits in two stages: the
   // groups of 16 entries that hold one, then the first of them in the first such group.
-  localparam int unsigned GROUP = INDEX_W < 4 ? 2 ** INDEX_W : 16;
+  // An entry is after index_q and below the length by its group, or by its place in the
+  // group where the group is that of index_q or of the length.
+  localparam int unsigned GROUP_W = INDEX_W < 4 ? INDEX_W : 4;
+  localparam int unsigned GROUP = 2 ** GROUP_W;
   localparam int unsigned GROUPS = (2 ** INDEX_W) / GROUP;
 
   logic                search;
   logic                search_bank;
   logic [LENGTH_W-1:0] search_length;
+  logic [LENGTH_W-1:0] index_group;
+  logic [LENGTH_W-1:0] search_length_group;
+  logic [LENGTH_W-1:0] length_group;
+  logic [   GROUP-1:0] member_after;  // place after that of index_q
+  logic [   GROUP-1:0] member_below;  // place below that of search_length
+  logic [   GROUP-1:0] member_below_q;  // the same for length_q
   logic [  GROUPS-1:0] group_live;
   logic [  GROUPS-1:0] group_live_q;
   logic [ INDEX_W-1:0] group_base;
@@ -175,14 +184,33 @@ module kt_egress_sched_lookahead
   assign search = reader_read || switch_over;
   assign search_bank = switch_over ? armed_bank_q : bank_q;
   assign search_length = switch_over ? armed_length_q : length_q;
+  assign index_group = LENGTH_W'(index_q) >> GROUP_W;
+  assign search_length_group = search_length >> GROUP_W;
+  assign length_group = length_q >> GROUP_W;
+
+  always_comb begin
+    for (int member = 0; member < GROUP; member++) begin
+      member_after[member]   = GROUP_W'(member) > index_q[GROUP_W-1:0];
+      member_below[member]   = GROUP_W'(member) < search_length[GROUP_W-1:0];
+      member_below_q[member] = GROUP_W'(member) < length_q[GROUP_W-1:0];
+    end
+  end
 
   always_comb begin
     for (int group = 0; group < GROUPS; group++) begin
+      logic after_all;
+      logic at_index;
+      logic below_all;
+      logic at_length;
+      after_all = switch_over || LENGTH_W'(group) > index_group;
+      at_index = LENGTH_W'(group) == index_group;
+      below_all = LENGTH_W'(group) < search_length_group;
+      at_length = LENGTH_W'(group) == search_length_group;
       group_live[group] = 1'b0;
       for (int member = 0; member < GROUP; member++) begin
         if (!entry_zero[{search_bank, INDEX_W'(group * GROUP + member)}] &&
-            (switch_over || INDEX_W'(group * GROUP + member) > index_q) &&
-            LENGTH_W'(group * GROUP + member) < search_length) begin
+            (after_all || (at_index && member_after[member])) &&
+            (below_all || (at_length && member_below[member]))) begin
           group_live[group] = 1'b1;
         end
       end
@@ -195,18 +223,23 @@ module kt_egress_sched_lookahead
     end
   end
 
+  // The first group with a candidate lies between the groups of index_q and of the length,
+  // so only those two need the place in the group.
   always_comb begin
+    logic at_index;
+    logic at_length;
     group_base = '0;
     for (int group = GROUPS - 1; group >= 0; group--) begin
       if (group_live_q[group]) begin
         group_base = INDEX_W'(group * GROUP);
       end
     end
+    at_index = !switched_q && (LENGTH_W'(group_base) >> GROUP_W) == index_group;
+    at_length = (LENGTH_W'(group_base) >> GROUP_W) == length_group;
     found_index = group_base;
     for (int member = GROUP - 1; member >= 0; member--) begin
       if (!entry_zero[{bank_q, group_base | INDEX_W'(member)}] &&
-          (switched_q || (group_base | INDEX_W'(member)) > index_q) &&
-          LENGTH_W'(group_base | INDEX_W'(member)) < length_q) begin
+          (!at_index || member_after[member]) && (!at_length || member_below_q[member])) begin
         found_index = group_base | INDEX_W'(member);
       end
     end
