@@ -309,9 +309,10 @@ frame each before the traffic of the test starts.
      - Every copy delivered whole with its FCS good, ``TX_UNDERRUNS`` zero on every port,
        every port counter and CPU port counter equal to the model
    * - ``underrun_gate_lists``
-     - The same frames in 16 rounds, released by a one-entry list on every port whose
-       base time lies 1 to 40 ns (drawn anew each round) after the one of the port
-       before, and closed again by ``STOP`` between rounds
+     - The same frames in 20 rounds, released by a list on every port that opens every
+       gate for 2 us and then closes them. Each port's base time lies 1 to 40 ns (drawn
+       anew each round) after the one of the port before, and the next round is armed
+       once every port has switched over
      - The same, and each round's copies all delivered
 
 Counter checks
@@ -619,10 +620,12 @@ read edge -2 to +47 core cycles.
    * - ``gate_zero_list``
      - A list of three entries of interval zero (one of them SET_AND_HOLD) on port 1,
        ``GATE_DEFAULT`` 0xA5, armed 8 us ahead with cycle times of 500 and 3,000 ns, an
-       entry write 3 us after the base time, then ``STOP``
-     - ``ARMED`` 100 ns before the base time, ``RUNNING`` with the other ``OPER_BANK`` 30 ns
-       and 3 us after it, the switchover event, the entry write taken without ``ERR_BUSY``,
-       the gates at 0xA5 and HOLD low throughout
+       entry write 3 us after the base time, then ``STOP``. Ahead of them a list with an
+       entry of 1,000 ns gives the edge at which ``irq`` rises after a switchover.
+     - ``ARMED`` 300 ns before the base time, ``irq`` from the switchover event at the
+       reference list's edge (one edge either way), ``RUNNING`` with the other
+       ``OPER_BANK`` 150 ns and 3 us after the base time, the entry write taken without
+       ``ERR_BUSY``, the gates at 0xA5 and HOLD low throughout
    * - ``shaper_rates``
      - Two shapers of one port (2 and 3 Gb/s) with their classes backlogged beside
        best-effort traffic
@@ -849,11 +852,11 @@ undoes each one with a second step after its mark and takes no frame in between.
    * - ``hold_bound_zero``
      - Port 1: 9 windows, every rise at the edge that reaches ``H``, 93 gate changes and
        HOLD falls, 0 off, the last preemptable octet 84.7 ns after HOLD at most
-     - 22 s
+     - 31 s
    * - ``hold_zero_ahead``
      - Every rise at the edge that reaches ``H`` in all 4 cycles with 288 and with 285 ns.
        96 gate changes and HOLD falls, 0 off
-     - 18 s
+     - 11 s
    * - ``time_two_step_full``
      - 43 flagged frames, 37 entries, 6 frames dropped at the reset, one frame cut, the
        model allows 0 and ``TWO_STEP_MISSED`` reads 0
@@ -1450,9 +1453,12 @@ Known failures
 A test that fails on the design is listed in ``TOP_KNOWN_FAIL`` in
 ``dv/tb/top/test.mk``. It still runs and prints ``RESULT KNOWN-FAIL`` without failing the
 target. The list holds ``underrun_gate_default`` and ``underrun_gate_lists``, in which a
-pMAC frame behind express frames underruns its transmit FIFO and is lost
-(``time_rx_stamps`` left it once every domain locked within 40 us of a step with the clocks
-100 ppm off). Every other run passes,
+pMAC frame behind express frames underruns its transmit FIFO and is lost (port 2 in the
+first on seeds 1 to 4, and 6, 6, 8 and 7 of 20 rounds on ports 0 to 2 in the second on
+seeds 1 to 4). ``time_rx_stamps`` left the list once every domain locked within 40 us of a
+step with the clocks 100 ppm off. In the coverage build of ``make test-top``,
+``hold_zero_ahead``, ``gate_zero_list``, ``underrun_gate_default`` and
+``underrun_gate_lists`` take 11, 10, 11 and 23 s of processor time. Every other run passes,
 and ``smoke`` passes on the start-state seeds 1 to 6 that CI runs.
 
 ``reset_bursts`` (seeds 1 to 7) and ``core_reset_bursts`` (seeds 1 to 3) did not show the

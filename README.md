@@ -453,8 +453,9 @@ found by a test, a proof or a reading of the design.
   ports six core cycles apart, port 2 ends the 189-octet class-6 frame after 120 octets
   with /E/, `TX_UNDERRUNS` counts 1 and the frame never arrives.
 - The same frames released by lists whose base times lie 1 to 40 ns apart from port to
-  port (`make test-top`, `underrun_gate_lists`, a known failure): 2 of 16 rounds lose the
-  class-6 frame on one or two ports by an underrun.
+  port (`make test-top`, `underrun_gate_lists`, a known failure): 6 of 20 rounds lose the
+  class-6 frame on one to three of ports 0 to 2 by an underrun (6 to 8 of 20 on seeds 1
+  to 4).
 - The count of two-step frames that find the transmit tag queue full is checked at the top
   level only at zero (`time_two_step_full`). By the latencies of `doc/tx_mm.rst` a flagged
   frame's tag waits at most about 140 ns and flagged frames on the pins are at least
