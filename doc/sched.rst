@@ -139,10 +139,10 @@ that arming still accepts. When a list is armed it reads across the base time in
 list, so the first entries of the new list are in the buffer before ``B``.
 
 Entries with an interval of zero are neither read nor buffered, and they cost the reader no
-time. A bit per RAM entry, written with the entry, marks an interval of zero. While an
-entry is read, the next entry of the list whose interval is not zero is found from these
-bits in two register stages (the groups of 16 entries that hold one, then the first of
-them in the first such group), and if there is none the entry read is the last of its
+time. A bit per RAM entry, written a cycle after the entry, marks an interval of zero.
+While an entry is read, the next entry of the list whose interval is not zero is found from
+these bits in two register stages (the groups of 16 entries that hold one, then the first
+of them in the first such group), and if there is none the entry read is the last of its
 cycle. At a switchover the first such entry of the new list is found in the same way,
 within the cycles in which the reader waits for its compares to follow the base time.
 

@@ -392,12 +392,32 @@ module kt_egress_sched_gcl
   );
 
   // ZERO INTERVALS
-  // One bit per entry beside the RAM, so that the lookahead skips these entries unread.
+  // One bit per entry beside the RAM, so that the lookahead skips these entries unread. The
+  // bit is written one cycle after its entry, from registers, to keep the request decode off
+  // the enables of all the bits. No ARM can reach the lookahead in that cycle.
+  logic                 zero_write_q;
+  logic [   ADDR_W-1:0] zero_addr_q;
+  logic                 zero_value_q;
   logic [RAM_DEPTH-1:0] entry_zero_q;
 
   always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      zero_write_q <= 1'b0;
+    end else if (entry_write || zero_write_q) begin
+      zero_write_q <= entry_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (entry_write) begin
-      entry_zero_q[{!oper_bank, entry_index_q}] <= staged_interval_q == '0;
+      zero_addr_q  <= {!oper_bank, entry_index_q};
+      zero_value_q <= staged_interval_q == '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (zero_write_q) begin
+      entry_zero_q[zero_addr_q] <= zero_value_q;
     end
   end
 
