@@ -766,10 +766,9 @@ For HOLD, ``doc/sched.rst`` says that the window's entry ``k`` is read when entr
 ``k - 8`` takes effect, counting only entries whose interval is not zero, so HOLD rises at
 the later of the edge that reaches ``H`` and the sixth edge after entry ``k - 8`` takes
 effect. Worked out from the lookahead's description alone, the bound comes to the same
-span (at most seven entries after ``H - 16.7 ns`` and before ``W``). Our reading differs in
-one point. An entry of interval zero is not buffered but is still read, so it takes a read
-of three cycles, and one between entry ``k - 8`` and the window's entry delays the rise.
-``hold_bound_zero`` is that case. The gate list model gives
+span (at most seven entries after ``H - 16.7 ns`` and before ``W``). ``hold_bound_zero``
+puts an entry of interval zero between entry ``k - 8`` and the window's entry. The
+lookahead skips it without a read, so it must not delay the rise. The gate list model gives
 the span and entry ``k - 8`` of every window (``entries_before``, ``entry_back``), and the
 test computes the edge at which HOLD must rise from them. A rise passes within one edge of
 it, and exactly one rise is allowed per window.
@@ -851,12 +850,12 @@ undoes each one with a second step after its mark and takes no frame in between.
        preemptable octet 84.0 ns after HOLD at most
      - 34 s
    * - ``hold_bound_zero``
-     - Fails: HOLD rose 3 and 2 edges late where entry ``k - 8`` started 17 and 20 ns
-       before ``H``, on time at the other seven leads
+     - Port 1: 9 windows, every rise at the edge that reaches ``H``, 93 gate changes and
+       HOLD falls, 0 off, the last preemptable octet 84.7 ns after HOLD at most
      - 31 s
    * - ``hold_zero_ahead``
-     - Fails: HOLD rose 3 edges after ``H`` in all 4 cycles with 288 ns, and 2, 1, 2 and 2
-       edges after it with 285 ns. 96 gate changes and HOLD falls, 0 off
+     - Every rise at the edge that reaches ``H`` in all 4 cycles with 288 and with 285 ns.
+       96 gate changes and HOLD falls, 0 off
      - 11 s
    * - ``time_two_step_full``
      - 43 flagged frames, 37 entries, 6 frames dropped at the reset, one frame cut, the
@@ -1524,12 +1523,11 @@ Known failures
 
 A test that fails on the design is listed in ``TOP_KNOWN_FAIL`` in
 ``dv/tb/top/test.mk``. It still runs and prints ``RESULT KNOWN-FAIL`` without failing the
-target. The list holds ``hold_bound_zero``, whose HOLD rises late behind an entry of
-interval zero (``time_rx_stamps`` left it once every domain locked within 40 us of a step
-with the clocks 100 ppm off), ``hold_zero_ahead``, in which it rises late where the rule
-gives the edge of ``H``, and ``gate_zero_list``, whose list of zero intervals never switches
-over. In the coverage build of ``make test-top``, ``hold_zero_ahead`` and ``gate_zero_list``
-take 11 and 10 s of processor time. Every other run passes, and ``smoke`` passes on the
+target. The list is empty. ``time_rx_stamps`` left it once every domain locked within
+40 us of a step with the clocks 100 ppm off. In the coverage build of ``make test-top``,
+``hold_zero_ahead`` and ``gate_zero_list`` took 11 and 10 s of processor time, and
+``underrun_gate_default`` and ``underrun_gate_lists`` 11 and 23 s, each measured while it
+still failed on the earlier design. Every run passes, and ``smoke`` passes on the
 start-state seeds 1 to 6 that CI runs.
 
 ``reset_bursts`` (seeds 1 to 7) and ``core_reset_bursts`` (seeds 1 to 3) did not show the

@@ -391,6 +391,36 @@ module kt_egress_sched_gcl
       .write_data(write_entry)
   );
 
+  // ZERO INTERVALS
+  // One bit per entry beside the RAM, so that the lookahead skips these entries unread. The
+  // bit is written one cycle after its entry, from registers, to keep the request decode off
+  // the enables of all the bits. No ARM can reach the lookahead in that cycle.
+  logic                 zero_write_q;
+  logic [   ADDR_W-1:0] zero_addr_q;
+  logic                 zero_value_q;
+  logic [RAM_DEPTH-1:0] entry_zero_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      zero_write_q <= 1'b0;
+    end else if (entry_write || zero_write_q) begin
+      zero_write_q <= entry_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (entry_write) begin
+      zero_addr_q  <= {!oper_bank, entry_index_q};
+      zero_value_q <= staged_interval_q == '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (zero_write_q) begin
+      entry_zero_q[zero_addr_q] <= zero_value_q;
+    end
+  end
+
   // ENTRY READS
   logic host_read_q;
   logic host_data_q;
@@ -424,6 +454,7 @@ module kt_egress_sched_gcl
   logic [NUM_CLASSES-1:0] head_gates[2];
   logic [1:0] head_op[2];
   logic [1:0] head_first;
+  logic [1:0] head_keep;
   logic [1:0] head_bank;
   logic [INDEX_W-1:0] head_index[2];
   logic [1:0] pop;
@@ -455,12 +486,14 @@ module kt_egress_sched_gcl
       .host_read      (host_read_q),
       .host_addr      ({!oper_bank, entry_index_q}),
       .host_grant     (host_grant),
+      .entry_zero     (entry_zero_q),
       .head_valid     (head_valid),
       .head_reached   (head_reached),
       .head_start     (head_start),
       .head_gates     (head_gates),
       .head_op        (head_op),
       .head_first     (head_first),
+      .head_keep      (head_keep),
       .head_bank      (head_bank),
       .head_index     (head_index),
       .pop            (pop),
@@ -489,6 +522,7 @@ module kt_egress_sched_gcl
       .head_gates     (head_gates),
       .head_op        (head_op),
       .head_first     (head_first),
+      .head_keep      (head_keep),
       .head_bank      (head_bank),
       .head_index     (head_index),
       .pop            (pop),

@@ -335,11 +335,11 @@ found by a test, a proof or a reading of the design.
   frame is still refused for its credit if its shaper's settings are applied between its
   pick and its start.
 - Gate lists (`doc/sched.rst`): the scheduled HOLD rises on time only when at most seven
-  entries start between 16.7 ns before ``H`` and the window. With more, it rises six core
-  cycles after the eighth entry before the window's SET_AND_HOLD entry takes effect
-  (`make test-sched_gcl` hold_bound, hold_past). A third entry within one core cycle takes
-  effect one edge late, and HOLD can stay high one cycle after a one-cycle window. A step
-  of the PTP time stops the lists, and software
+  entries whose interval is not zero start between 16.7 ns before ``H`` and the window.
+  With more, it rises six core cycles after the eighth such entry before the window's
+  SET_AND_HOLD entry takes effect (`make test-sched_gcl` hold_bound, hold_past). A third
+  entry within one core cycle takes effect one edge late, and HOLD can stay high one cycle
+  after a one-cycle window. A step of the PTP time stops the lists, and software
   arms them again. The unit testbench of the gate lists and its model were written
   together from the specification. The top-level gate tests and their model were written
   apart from the RTL.
@@ -482,14 +482,6 @@ found by a test, a proof or a reading of the design.
   abort beat (`make test-host`). The FIFO fault
   that the earlier handshake had was not reproduced by the top-level reset burst tests,
   which at the ports cannot push words within a few edges of a second read-side reset.
-- HOLD with an entry of interval zero ahead of a window (`make test-top`, `hold_bound_zero`,
-  a known failure): `doc/sched.rst` counts only entries whose interval is not zero when it
-  finds entry ``k - 8``, whose start decides when HOLD rises. An entry of interval zero
-  just before the window's SET_AND_HOLD entry still delays the rise, by three and two core
-  cycles where entry ``k - 8`` starts 17 and 20 ns before ``H``, so HOLD is late with seven
-  entries in the span. `hold_zero_ahead` (a known failure) runs one list of that kind alone,
-  with entries 2 to 8 of 15 ns ahead of the zero entry, and HOLD rises 3 core cycles after
-  ``H`` in every cycle with a guard band of 288 ns and 1 to 2 with 285 ns.
 - Started frames: the read arbiter serves the reads of a started frame that runs short of
   cells ahead of express reads, and `doc/bm_egress.rst` bounds their wait at two to eight
   ports against the time the held cells last on the wire. By reasoning, with
@@ -503,12 +495,6 @@ found by a test, a proof or a reading of the design.
   endpoints.
   The egress block's layout meets both corners on this RTL, with 256 ps of setup slack at
   the slow corner on its worst path (`make pnr-kt_bm_egress`).
-- A list whose intervals are all zero is armed but never switches over (`make test-top`,
-  `gate_zero_list`, a known failure): with cycle times of 500 and 3,000 ns, `GATE_STATUS`
-  still reads `ARMED` 3 us after the base time, no switchover event is raised, and an entry
-  write is refused with `ERR_BUSY` until `STOP`. `doc/sched.rst` describes this behavior
-  under the lookahead, against its own rules that the banks swap at the base time and that
-  such an arming is accepted.
 - The count of two-step frames that find the transmit tag queue full is checked at the top
   level only at zero (`time_two_step_full`). By the latencies of `doc/tx_mm.rst` a flagged
   frame's tag waits at most about 140 ns and flagged frames on the pins are at least
