@@ -346,7 +346,7 @@ found by a test, a proof or a reading of the design.
 - The gate lists keep a bit per entry that marks an interval of zero, in flops beside each
   list RAM (512 per list, seven lists), with the search for the next entry that has an
   interval. The scheduler's unit synthesis grew from 213,288 to 241,072 cells
-  (`make pnr-synth-kt_egress_sched`). Keeping the bit in the list RAM's word was not tried.
+  (`make pnr-synth-kt_egress_sched`). No smaller store for the bits was tried.
 - The timed apply predicts the PTP time five increments ahead, so a step back within five
   core cycles before an armed time can fire it early, and a step past the time fires it
   five cycles after the step (`doc/host.rst`).
