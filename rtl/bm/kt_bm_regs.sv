@@ -60,6 +60,19 @@ module kt_bm_regs
   localparam logic [5:0] PAGE_TX_REFUSE = 6'h0C;  // 0x3000 + 0x40 x port + 8 x stream kind
   localparam int unsigned NUM_REFUSE_KINDS = 3;  // both streams, eMAC, pMAC
 
+  // LOCAL RESET
+  // The increment registers and the active configuration are cleared by a registered copy
+  // of the reset. The core reset reaches its last flops late through its tree, and here it
+  // would then still pass the enables of these wide registers. They clear a cycle after the
+  // rest of the block, which a reset of several cycles covers, and nothing is counted or
+  // applied in the first cycle after a reset.
+  logic local_rst_n_q;
+
+  // Always enabled: a copy of the reset
+  always_ff @(posedge clk) begin
+    local_rst_n_q <= rst_n;
+  end
+
   // DROP COUNTERS
   // Increments are registered first, and each counter carries into its high half one cycle
   // later, so no add is wider than 32 bits.
@@ -90,7 +103,7 @@ module kt_bm_regs
   assign drop_any = (drop_pulse != '0) || (refuse_dest != '0) || (egress_drop != '0);
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!local_rst_n_q) begin
       drop_inc_q  <= '0;
       admit_inc_q <= '0;
     end else if (drop_any || (drop_inc_q != '0) || (admit_inc_q != '0)) begin
@@ -296,7 +309,7 @@ module kt_bm_regs
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!local_rst_n_q) begin
       reserve         <= RESERVE_RESET;
       port_threshold  <= {NUM_DEST{THRESHOLD_RESET}};
       class_threshold <= {(NUM_DEST * NUM_CLASSES) {THRESHOLD_RESET}};
