@@ -67,6 +67,9 @@ module kt_tx_mm_ctl
 
   state_e                     state_q;
   job_e                       job_q;
+  logic                       job_express_q;  // job_q decoded for the header fields
+  logic                       job_pmac_q;
+  logic                       job_resume_q;
   job_e                       pick;
   logic                       pick_drop;
   logic                       job_drop_q;
@@ -234,43 +237,40 @@ module kt_tx_mm_ctl
     start_edit       = EDIT_NONE;
     start_rtag_seq   = '0;
     start_tag_offset = 1'b0;
-    unique case (job_q)
-      JOB_EXPRESS: begin
-        start_len        = emac_head_len;
-        start_read_last  = emac_head_read_last;
-        start_edit       = emac_head_edit;
-        start_rtag_seq   = emac_head_rtag_seq;
-        start_tag_offset = emac_head_tag_offset;
-      end
-      JOB_PMAC: begin
-        start_len        = pmac_head_len;
-        start_read_last  = pmac_head_read_last;
-        start_edit       = pmac_head_edit;
-        start_rtag_seq   = pmac_head_rtag_seq;
-        start_tag_offset = pmac_head_tag_offset;
-        start_cut_enable = preempt_active && !drop_now;
-        start_smd        = preempt_active ? SMD_S[next_frame_count_q] : SMD_E;
-      end
-      JOB_RESUME: begin
-        start_len        = pmac_len_q;
-        start_pos        = {pmac_word_q, pmac_low_q};
-        start_read_last  = pmac_read_last_q;
-        start_edit       = pmac_edit_q;
-        start_rtag_seq   = pmac_rtag_seq_q;
-        start_tag_offset = pmac_tag_offset_q;
-        start_cut_enable = !drop_now;
-        start_smd        = SMD_C[pmac_frame_count_q];
-      end
-      JOB_VERIFY:   start_smd = SMD_V;
-      JOB_RESPONSE: start_smd = SMD_R;
-      default:      ;
-    endcase
+    if (job_express_q) begin
+      start_len        = emac_head_len;
+      start_read_last  = emac_head_read_last;
+      start_edit       = emac_head_edit;
+      start_rtag_seq   = emac_head_rtag_seq;
+      start_tag_offset = emac_head_tag_offset;
+    end else if (job_pmac_q) begin
+      start_len        = pmac_head_len;
+      start_read_last  = pmac_head_read_last;
+      start_edit       = pmac_head_edit;
+      start_rtag_seq   = pmac_head_rtag_seq;
+      start_tag_offset = pmac_head_tag_offset;
+      start_cut_enable = preempt_active && !drop_now;
+      start_smd        = preempt_active ? SMD_S[next_frame_count_q] : SMD_E;
+    end else if (job_resume_q) begin
+      start_len        = pmac_len_q;
+      start_pos        = {pmac_word_q, pmac_low_q};
+      start_read_last  = pmac_read_last_q;
+      start_edit       = pmac_edit_q;
+      start_rtag_seq   = pmac_rtag_seq_q;
+      start_tag_offset = pmac_tag_offset_q;
+      start_cut_enable = !drop_now;
+      start_smd        = SMD_C[pmac_frame_count_q];
+    end else if (job_q == JOB_VERIFY) begin
+      start_smd = SMD_V;
+    end else if (job_q == JOB_RESPONSE) begin
+      start_smd = SMD_R;
+    end
   end
 
   // A removal reads the stored word after the one it sends, and its first stored word goes
   // with the header of a new frame.
   assign start_skip = start_edit == EDIT_REMOVE;
-  assign start_preload = start_skip && (job_q == JOB_EXPRESS || job_q == JOB_PMAC);
+  assign start_preload = start_skip && (job_express_q || job_pmac_q);
 
   // Frames under the minimum are padded with zero octets.
   assign start_eff_len = start_len < LEN_W'(MIN_DATA_OCTETS) ? LEN_W'(MIN_DATA_OCTETS) : start_len;
@@ -422,6 +422,20 @@ module kt_tx_mm_ctl
       if (job_abort && !job_aborted_q && (state_q == ST_HEADER || state_q == ST_DATA)) begin
         job_aborted_q <= 1'b1;
       end
+    end
+  end
+
+  // The header fields and the wait reports take the job from these flags, which are loaded
+  // with job_q, to keep the decode of job_q off their adders.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_express_q <= 1'b0;
+      job_pmac_q    <= 1'b0;
+      job_resume_q  <= 1'b0;
+    end else if (state_q == ST_IDLE && pick != JOB_NONE) begin
+      job_express_q <= pick == JOB_EXPRESS;
+      job_pmac_q    <= pick == JOB_PMAC;
+      job_resume_q  <= pick == JOB_RESUME;
     end
   end
 
@@ -687,7 +701,7 @@ module kt_tx_mm_ctl
   end
 
   // A new pMAC frame also waits for the rest of a cut frame, unless that rest is the job.
-  assign resume_ahead = pmac_open_q && !(state_q == ST_HEADER && job_q == JOB_RESUME);
+  assign resume_ahead = pmac_open_q && !(state_q == ST_HEADER && job_resume_q);
   assign resume_octets = HEADER_OCTETS + (LEN_W + 2)'(pmac_len_q - {pmac_word_q, pmac_low_q}) +
       END_OCTETS;
   assign pmac_wait = rest_octets + (resume_ahead ? resume_octets : '0);
