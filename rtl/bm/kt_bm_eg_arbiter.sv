@@ -56,9 +56,9 @@ module kt_bm_eg_arbiter #(
 
   // Streams above the lowest request after the pointer, or above the lowest request.
   function automatic logic [NUM_STREAMS-1:0] next_after(input logic [NUM_STREAMS-1:0] set,
-                                                        input logic [NUM_STREAMS-1:0] after);
+                                                        input logic [NUM_STREAMS-1:0] pointer);
     logic [NUM_STREAMS-1:0] first_set;
-    first_set = (|(set & after)) ? (set & after) : set;
+    first_set = (|(set & pointer)) ? (set & pointer) : set;
     return ~(first_set ^ (first_set - NUM_STREAMS'(1)));
   endfunction
 
