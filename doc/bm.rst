@@ -517,7 +517,11 @@ refused and counted as a reserve drop, and its decision is consumed.
 
 A core reset in mid-traffic clears every register of the unit: frames in progress, frame
 slots, staging, pending FIFOs, queues, reservations, occupancy counts, drop counters and
-configuration, which returns to its reset values. The data, link and list RAMs keep their
+configuration, which returns to its reset values. The increments of the drop and admission
+counters and the active reserve and thresholds are cleared by a registered copy of the
+reset, one cycle after the rest, to keep the core reset's tree off their enables. A reset
+lasts at least 8 cycles (``doc/interface.rst``), and no drop, refusal or apply reaches the
+register block in the first cycle after one. The data, link and list RAMs keep their
 contents, but the free lists are rebuilt, so every cell is free again when ``init_done``
 rises. The counts of decisions, end events and verdicts of every context restart at zero,
 with the records, the verdicts owed and the verdict results, as do the classifier's counts,

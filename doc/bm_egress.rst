@@ -215,6 +215,11 @@ is never urgent, because it has no wire. In a cycle held for a free of a held ce
 urgent read is granted. A stream granted in one cycle is masked in the next, because its
 request does not yet show the read.
 
+Each level keeps its own pointer and works out its next value from its own requests,
+beside the choice of level. A registered copy of the core reset clears the three pointers,
+one cycle after the grant register. No stream requests in the first cycle after a reset,
+so the grants are those of a direct reset.
+
 In the cycle of arbitration the arbiter gives the data bank of the read it grants as a
 one-hot word (``rd_bank_next``), zero for a links-only or count-only read. ``kt_bm``
 registers it and steers its cell write of the cycle after the read away from that bank. A

@@ -1081,6 +1081,61 @@ constraints therefore keep the reset paths into a synchronizer at the full perio
 own clock, and ``make synth`` fails on this estimate whatever the RTL (see the README's known
 issues).
 
+Whole switch with the registered resets and the job flags
+---------------------------------------------------------
+
+One run of ``make BUILD=build SYNTH_THREADS=4 synth`` under ``nice`` on commit b0652c3
+gives the switch with the changes of the read arbiter, the buffer manager's register block
+and the transmit controller (see the section on those blocks alone below). It took 7
+minutes 18 seconds on a shared machine (339 s of CPU by the report of synthesis) and
+peaked at 5.2 GB. The switch has 1,496,588 cells, 321,691 flops and 668 macros, with an
+area of 759,602 um2. The target fails. 220 endpoints miss, all in the classifier and the
+egress scheduler, with a worst slack of -391 ps and a total negative slack of -29,868 ps,
+and the estimate of the layout calls the core clock missed by 195 ps, on the path from
+``xgmii_tx_rst_n[3]`` into the step count synchronizer of port 3's transmit local time
+(the estimate's reading of the reset into a synchronizer, as on 91729e7).
+
+.. list-table:: Units of the changes (``make BUILD=build synth``, commit b0652c3)
+   :header-rows: 1
+
+   * - Instance
+     - Copies
+     - Cells
+     - Flops
+     - Macros
+     - Worst slack ``core_clk`` (ps)
+     - Worst slack XGMII clocks (ps)
+     - Endpoints that miss
+   * - ``u_bm``
+     - 1
+     - 496,215
+     - 108,987
+     - 520
+     - 105
+     -
+     - 0
+   * - ``u_tx_mm``
+     - 6
+     - 230,040
+     - 54,732
+     - 0
+     - 235
+     - 516 (transmit)
+     - 0
+
+On 91729e7 these units missed by 62 ps at 38 endpoints and by 52 ps at 12 endpoints. We
+timed the written netlist again with the switch's constraints, outside the make target,
+for the endpoints of the changes. ``u_regs.admit_inc_q`` keeps 1,808 ps, the class
+thresholds 1,596 ps, the arbiter's pointers 1,030 ps and ``u_ctl.wait_octets`` 235 ps (port
+5). The buffer manager's worst endpoint is now ``u_egress.pop_queue_q`` (105 ps), reached
+from ``core_rst_n`` through the logic of port 0's transmit MAC Merge and the egress pop, and
+it is below the 150 ps that we keep for layout. The transmit MAC Merge's worst is
+``offer_stamp_q`` of port 1 (235 ps), also from ``core_rst_n``. Its transmit clock keeps 516
+ps against 905 ps on 91729e7, on paths that the change does not touch. The other units of
+this run are left to the notes of their own changes. Port control keeps 77 ps, on a path
+from ``core_rst_n`` to ``high_latch_q`` of port 5, against 235 ps on 91729e7 with the same
+RTL.
+
 Open paths
 ----------
 
@@ -1247,6 +1302,114 @@ and ``lint-slang-ports8`` pass, and so do the top-level tests ``smoke``, ``line_
 ``make pnr-kt_bm_enqueue``) on these commits, and the gate-level tests, the coverage build
 and the power estimate were not run. The enqueue rows now toggle with the push bus when no
 frame is pushed, which the power estimate does not yet include.
+
+Read arbiter, register block and transmit wait count alone
+----------------------------------------------------------
+
+The run on 91729e7 missed in the buffer manager on paths from ``core_rst_n`` and in the
+transmit MAC Merge from ``u_ctl.job_q`` to ``u_ctl.wait_octets``. We measured the three
+blocks involved with the synthesis step of their layouts (``make pnr-synth-kt_bm_egress``,
+``make pnr-synth-kt_bm_regs`` and ``make pnr-synth-kt_tx_mm``, at the sizes of
+``syn/layout/units.mk``), on c8ceb53, whose RTL of these blocks is that of 91729e7, and on
+b0652c3 with the changes below. The layout's constraints leave the resets untimed in this
+step, and the step reports only its worst paths. The column of the changed endpoints
+therefore comes from scratch runs of the same synthesis with a report of those endpoints
+added, and with the resets timed for the two buffer manager blocks.
+
+.. list-table:: Blocks of the changes at the slow corner
+   :header-rows: 1
+
+   * - Block
+     - Commit
+     - Estimate of the layout (ps)
+     - Worst endpoint (ps)
+     - Changed endpoints (ps)
+     - Cells
+     - Flops
+   * - ``kt_bm_egress``
+     - c8ceb53
+     - 28
+     - -169
+     - 713 (pointers)
+     - 43,582
+     - 8,273
+   * - ``kt_bm_egress``
+     - b0652c3
+     - 49
+     - -135
+     - 1,377 (pointers)
+     - 43,681
+     - 8,263
+   * - ``kt_bm_regs``
+     - c8ceb53
+     - 564
+     - 509
+     - 581 (``class_threshold`` from ``rst_n``), 748 (``admit_inc_q``)
+     - 39,144
+     - 7,583
+   * - ``kt_bm_regs``
+     - b0652c3
+     - 217
+     - 350
+     - 554 (``class_threshold`` from ``regs.apply``), 873 (``admit_inc_q``)
+     - 39,115
+     - 7,584
+   * - ``kt_tx_mm``
+     - c8ceb53
+     - 1
+     - -427
+     - 333 (``wait_octets``)
+     - 38,089
+     - 9,123
+   * - ``kt_tx_mm``
+     - b0652c3
+     - 6
+     - -450
+     - 616 (``wait_octets``)
+     - 38,160
+     - 9,126
+
+The worst endpoints of the egress block (queue counts from ``append_valid``) and of the
+transmit MAC Merge (``reload_time_q`` from the mark) are paths from ports, whose budgets the
+layout sets, and they are the same paths on both commits. The estimate of the register block
+runs from ``addr_q`` to the read data on both commits, a path that the change does not
+touch. The scratch runs of the same RTL gave that estimate 361 ps and 424 ps, so we take
+its fall from 564 to 217 ps for variation between runs.
+
+In the whole switch the reset reaches its last flops through a deep buffer tree, and in
+the register block it then passed the OR with the enable of the wide registers
+(``regs.apply`` for the thresholds) and that select's own tree. Unit synthesis of the
+register block with the resets timed shows three levels of reset tree, the OR and three
+levels of select tree before ``class_threshold``. The paths were changed as follows:
+
+* The increment registers and the active reserve and thresholds of the register block,
+  and the three pointers of the read arbiter, are cleared by a registered copy of the
+  reset, one cycle after the rest of their blocks (see the buffer manager notes). The core
+  reset then ends at one flop in each block.
+* Each level of the read arbiter works out its next pointer from its own pointer and
+  requests, beside the choice of level. The single picker still gives the grant and its
+  data bank, so the path to ``rd_bank_next`` keeps its form.
+* The transmit controller loads three flags with ``job_q`` from the decoded pick. They
+  select the header fields of an express, new pMAC or resumed frame and the resume term of
+  the pMAC wait, so the decode of ``job_q`` and its buffering no longer come ahead of the
+  adders of ``wait_octets``.
+
+An equivalence check with the open synthesis tool proved the arbiter with its new pointer
+logic, before the reset change, equal register for register to the arbiter of c8ceb53 at
+13 streams. It also proved the transmit controller of b0652c3 equal to that of c8ceb53,
+with each flag matched to its compare of ``job_q`` in the old controller. The registered
+reset changes the behaviour of the block only in the first cycle of a reset and the first
+cycle after one.
+
+``make JOBS=3 test-bm`` passes (37 runs, and the known failure of ``start_aligned`` at eight
+ports), ``make test-tx_mm`` passes 81 tests, and the top-level tests
+``underrun_gate_default``, ``underrun_gate_lists``, ``latency``, ``line_rate``,
+``line_rate_preempt``, ``commit_multicast``, ``admission``, ``thresholds``,
+``stream_latency`` and ``smoke`` pass at 6 ports and 16,384 cells (``TOP_SIM=plain``). The
+mutant rows 5 to 8 and 18, whose lines moved or sit in the changed files, are all caught,
+and ``make lint`` passes. The reader is unchanged, so its proofs were not run. The blocks
+have not been placed and routed on these commits, and the gate-level tests, the coverage
+build and the power estimate were not run.
 
 What the figures leave out
 --------------------------
