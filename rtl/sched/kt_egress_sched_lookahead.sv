@@ -589,10 +589,61 @@ module kt_egress_sched_lookahead
     end
   end
 
+  // HOLD TERMS
+  // A window start below the guard band gives zero, and no window gives never. The band
+  // only reaches the low bits, so the high bits are the start's or one less, chosen by the
+  // borrow. The high bits less one and the compares with never and zero are registered with
+  // the start, so that the HOLD time takes only the narrow subtract and a select.
+  localparam int unsigned UPPER_W = SCHED_TIME_W - GUARD_BAND_W;
+
+  typedef struct packed {
+    logic               never;
+    logic               upper_zero;
+    logic [UPPER_W-1:0] upper_less;
+  } hold_terms_t;
+
+  localparam hold_terms_t NEVER_TERMS = '{
+      never: 1'b1,
+      upper_zero: 1'b0,
+      upper_less: {{(UPPER_W - 1) {1'b1}}, 1'b0}
+  };
+
+  function automatic hold_terms_t hold_terms(sched_time_t value);
+    logic [UPPER_W-1:0] upper;
+    hold_terms_t terms;
+    upper = value[SCHED_TIME_W-1:GUARD_BAND_W];
+    terms.never = value == SCHED_TIME_NEVER;
+    terms.upper_zero = upper == '0;
+    terms.upper_less = UPPER_W'(kt_egress_sched_pkg::prefix_add(
+        kt_egress_sched_pkg::prefix_t'(upper), kt_egress_sched_pkg::prefix_t'({UPPER_W{1'b1}}),
+        1'b0));
+    return terms;
+  endfunction
+
+  function automatic sched_time_t less_guard(sched_time_t value, hold_terms_t terms,
+                                             logic [GUARD_BAND_W-1:0] band);
+    logic [GUARD_BAND_W-1:0] band_inverted;
+    logic [GUARD_BAND_W:0] lower;  // top bit set where no borrow
+    band_inverted = ~band;
+    lower = (GUARD_BAND_W + 1)'(kt_egress_sched_pkg::prefix_add(
+        kt_egress_sched_pkg::prefix_t'(value[GUARD_BAND_W-1:0]),
+        kt_egress_sched_pkg::prefix_t'(band_inverted), 1'b1));
+    if (terms.never) return SCHED_TIME_NEVER;
+    if (!lower[GUARD_BAND_W] && terms.upper_zero) return '0;
+    return {lower[GUARD_BAND_W] ? value[SCHED_TIME_W-1:GUARD_BAND_W] : terms.upper_less,
+            lower[GUARD_BAND_W-1:0]};
+  endfunction
+
   sched_time_t close_time_q        [NUM_CLASSES];
   sched_time_t window_start_q;
+  sched_time_t window_start_next;
   sched_time_t next_window_q;
   logic        next_window_valid_q;
+  hold_terms_t window_terms_q;
+  hold_terms_t next_window_terms_q;
+
+  assign window_start_next = !list_on_q ? SCHED_TIME_NEVER :
+      in_window ? window_begin : window_found;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -602,36 +653,23 @@ module kt_egress_sched_lookahead
       window_start_q      <= SCHED_TIME_NEVER;
       next_window_q       <= SCHED_TIME_NEVER;
       next_window_valid_q <= 1'b0;
+      window_terms_q      <= NEVER_TERMS;
+      next_window_terms_q <= NEVER_TERMS;
     end else begin
       for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
         close_time_q[class_index] <= list_on_q ? close_found[class_index] : SCHED_TIME_NEVER;
       end
-      window_start_q <= !list_on_q ? SCHED_TIME_NEVER : in_window ? window_begin : window_found;
-      next_window_q <= window_found;
+      window_start_q      <= window_start_next;
+      next_window_q       <= window_found;
       next_window_valid_q <= list_on_q && window_seen;
+      window_terms_q      <= hold_terms(window_start_next);
+      next_window_terms_q <= hold_terms(window_found);
     end
   end
 
   // HOLD TIMES
-  // A window start below the guard band gives zero, and no window gives never. The next
-  // window is found one cycle behind the walker, so it is dropped while it is the window
-  // that the walker has just entered.
-  // The band only reaches the low bits, so the high bits are the value's or one less,
-  // chosen by the borrow.
-  localparam int unsigned UPPER_W = SCHED_TIME_W - GUARD_BAND_W;
-
-  function automatic sched_time_t less_guard(sched_time_t value, logic [GUARD_BAND_W-1:0] band);
-    logic [GUARD_BAND_W:0] lower;
-    logic [UPPER_W-1:0] upper;
-    logic [UPPER_W-1:0] upper_less;
-    lower = {1'b0, value[GUARD_BAND_W-1:0]} - {1'b0, band};
-    upper = value[SCHED_TIME_W-1:GUARD_BAND_W];
-    upper_less = upper - UPPER_W'(1);
-    if (value == SCHED_TIME_NEVER) return SCHED_TIME_NEVER;
-    if (lower[GUARD_BAND_W] && upper == '0) return '0;
-    return {lower[GUARD_BAND_W] ? upper_less : upper, lower[GUARD_BAND_W-1:0]};
-  endfunction
-
+  // The next window is found one cycle behind the walker, so it is dropped while it is the
+  // window that the walker has just entered.
   sched_time_t hold_time_q;
   sched_time_t next_hold_time_q;
   logic        next_hold_valid_q;
@@ -642,8 +680,8 @@ module kt_egress_sched_lookahead
       next_hold_time_q  <= SCHED_TIME_NEVER;
       next_hold_valid_q <= 1'b0;
     end else begin
-      hold_time_q <= less_guard(window_start_q, guard_band);
-      next_hold_time_q <= less_guard(next_window_q, guard_band);
+      hold_time_q <= less_guard(window_start_q, window_terms_q, guard_band);
+      next_hold_time_q <= less_guard(next_window_q, next_window_terms_q, guard_band);
       next_hold_valid_q <= next_window_valid_q && !stop &&
           !(in_window && next_window_q == window_begin);
     end
