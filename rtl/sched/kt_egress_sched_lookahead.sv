@@ -537,11 +537,53 @@ module kt_egress_sched_lookahead
     end
   end
 
+  // HOLD TERMS
+  // A window start below the guard band gives zero, and no window gives never. The band
+  // only reaches the low bits, so the high bits are the start's or one less, chosen by the
+  // borrow. The high bits less one and the compares with never and zero are found from the
+  // registers that a window start is selected from, and selected and registered with it,
+  // so that the HOLD time takes only the narrow subtract and a select.
+  localparam int unsigned UPPER_W = SCHED_TIME_W - GUARD_BAND_W;
+
+  typedef struct packed {
+    logic               never;
+    logic               upper_zero;
+    logic [UPPER_W-1:0] upper_less;
+  } hold_terms_t;
+
+  function automatic hold_terms_t hold_terms(sched_time_t value);
+    logic [UPPER_W-1:0] upper;
+    hold_terms_t terms;
+    upper = value[SCHED_TIME_W-1:GUARD_BAND_W];
+    terms.never = value == SCHED_TIME_NEVER;
+    terms.upper_zero = upper == '0;
+    terms.upper_less = upper - UPPER_W'(1);
+    return terms;
+  endfunction
+
+  function automatic sched_time_t less_guard(sched_time_t value, hold_terms_t terms,
+                                             logic [GUARD_BAND_W-1:0] band);
+    logic [GUARD_BAND_W-1:0] band_inverted;
+    logic [GUARD_BAND_W:0] lower;  // top bit set where no borrow
+    band_inverted = ~band;
+    lower = (GUARD_BAND_W + 1)'(kt_egress_sched_pkg::prefix_add(
+        kt_egress_sched_pkg::prefix_t'(value[GUARD_BAND_W-1:0]),
+        kt_egress_sched_pkg::prefix_t'(band_inverted), 1'b1));
+    if (terms.never) return SCHED_TIME_NEVER;
+    if (!lower[GUARD_BAND_W] && terms.upper_zero) return '0;
+    return {lower[GUARD_BAND_W] ? value[SCHED_TIME_W-1:GUARD_BAND_W] : terms.upper_less,
+            lower[GUARD_BAND_W-1:0]};
+  endfunction
+
+  localparam hold_terms_t NEVER_TERMS = hold_terms(SCHED_TIME_NEVER);
+
   // CLOSE TIMES AND WINDOW
   sched_time_t close_found  [NUM_CLASSES];
   sched_time_t window_found;
   logic        window_seen;
   logic        window_state;
+  hold_terms_t slot_terms   [SLOTS];
+  hold_terms_t terms_found;
 
   always_comb begin
     for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
@@ -564,7 +606,8 @@ module kt_egress_sched_lookahead
 
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
-      slot_hold[slot] = slot_op[slot] == 2'(GCL_SET_AND_HOLD);
+      slot_hold[slot]  = slot_op[slot] == 2'(GCL_SET_AND_HOLD);
+      slot_terms[slot] = hold_terms(slot_start[slot]);
     end
 
     for (int slot = 0; slot < SLOTS; slot++) begin
@@ -584,66 +627,22 @@ module kt_egress_sched_lookahead
     end
 
     window_found = window_seen ? '0 : buffer_end_q;
+    terms_found  = '0;
     for (int slot = 0; slot < SLOTS; slot++) begin
       window_found = window_found | (slot_start[slot] & {SCHED_TIME_W{slot_chosen[slot]}});
+      terms_found  = terms_found | (slot_terms[slot] & {$bits(hold_terms_t){slot_chosen[slot]}});
+    end
+    if (!window_seen) begin
+      terms_found = hold_terms(buffer_end_q);
     end
   end
 
-  // HOLD TERMS
-  // A window start below the guard band gives zero, and no window gives never. The band
-  // only reaches the low bits, so the high bits are the start's or one less, chosen by the
-  // borrow. The high bits less one and the compares with never and zero are registered with
-  // the start, so that the HOLD time takes only the narrow subtract and a select.
-  localparam int unsigned UPPER_W = SCHED_TIME_W - GUARD_BAND_W;
-
-  typedef struct packed {
-    logic               never;
-    logic               upper_zero;
-    logic [UPPER_W-1:0] upper_less;
-  } hold_terms_t;
-
-  localparam hold_terms_t NEVER_TERMS = '{
-      never: 1'b1,
-      upper_zero: 1'b0,
-      upper_less: {{(UPPER_W - 1) {1'b1}}, 1'b0}
-  };
-
-  function automatic hold_terms_t hold_terms(sched_time_t value);
-    logic [UPPER_W-1:0] upper;
-    hold_terms_t terms;
-    upper = value[SCHED_TIME_W-1:GUARD_BAND_W];
-    terms.never = value == SCHED_TIME_NEVER;
-    terms.upper_zero = upper == '0;
-    terms.upper_less = UPPER_W'(kt_egress_sched_pkg::prefix_add(
-        kt_egress_sched_pkg::prefix_t'(upper), kt_egress_sched_pkg::prefix_t'({UPPER_W{1'b1}}),
-        1'b0));
-    return terms;
-  endfunction
-
-  function automatic sched_time_t less_guard(sched_time_t value, hold_terms_t terms,
-                                             logic [GUARD_BAND_W-1:0] band);
-    logic [GUARD_BAND_W-1:0] band_inverted;
-    logic [GUARD_BAND_W:0] lower;  // top bit set where no borrow
-    band_inverted = ~band;
-    lower = (GUARD_BAND_W + 1)'(kt_egress_sched_pkg::prefix_add(
-        kt_egress_sched_pkg::prefix_t'(value[GUARD_BAND_W-1:0]),
-        kt_egress_sched_pkg::prefix_t'(band_inverted), 1'b1));
-    if (terms.never) return SCHED_TIME_NEVER;
-    if (!lower[GUARD_BAND_W] && terms.upper_zero) return '0;
-    return {lower[GUARD_BAND_W] ? value[SCHED_TIME_W-1:GUARD_BAND_W] : terms.upper_less,
-            lower[GUARD_BAND_W-1:0]};
-  endfunction
-
   sched_time_t close_time_q        [NUM_CLASSES];
   sched_time_t window_start_q;
-  sched_time_t window_start_next;
   sched_time_t next_window_q;
   logic        next_window_valid_q;
   hold_terms_t window_terms_q;
   hold_terms_t next_window_terms_q;
-
-  assign window_start_next = !list_on_q ? SCHED_TIME_NEVER :
-      in_window ? window_begin : window_found;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -659,11 +658,12 @@ module kt_egress_sched_lookahead
       for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
         close_time_q[class_index] <= list_on_q ? close_found[class_index] : SCHED_TIME_NEVER;
       end
-      window_start_q      <= window_start_next;
-      next_window_q       <= window_found;
+      window_start_q <= !list_on_q ? SCHED_TIME_NEVER : in_window ? window_begin : window_found;
+      window_terms_q <= !list_on_q ? NEVER_TERMS : in_window ? hold_terms(window_begin) :
+          terms_found;
+      next_window_q <= window_found;
+      next_window_terms_q <= terms_found;
       next_window_valid_q <= list_on_q && window_seen;
-      window_terms_q      <= hold_terms(window_start_next);
-      next_window_terms_q <= hold_terms(window_found);
     end
   end
 
