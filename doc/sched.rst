@@ -173,6 +173,11 @@ before, and ``H`` one cycle after ``W``. While a list runs they only move later,
 value errs on the closed side and the scheduler's three cycles need nothing added for
 them. While no list runs and none is armed, all three are ``SCHED_TIME_NEVER``.
 
+The parts of ``H`` that span the whole width of ``W`` (its high bits less one and its
+compares with ``SCHED_TIME_NEVER`` and zero) are found from the same registers as ``W`` and
+registered with it, so the stage of ``H`` adds only the subtract of the guard band from the
+low 12 bits and a select, and no cycle is added to ``H``.
+
 The horizon that the fit checks need is the longest frame (1,542 octets with preamble,
 FCS and IPG, 1,233.6 ns) plus ``TX_LEAD_NS`` plus the largest guard band that software
 may set. The walker keeps the entry in progress in its own registers, so the buffer holds

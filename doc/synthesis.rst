@@ -821,6 +821,77 @@ and ``lint-slang-ports8`` pass, and so do the top-level tests ``smoke``, ``line_
 and the power estimate were not run. The enqueue rows now toggle with the push bus when no
 frame is pushed, which the power estimate does not yet include.
 
+Gate list lookahead
+-------------------
+
+In the full-size runs of ``make synth`` on the RTL before entries of interval zero were
+skipped, 125 to 172 endpoints of the scheduler missed the core clock, the worst by 413 to
+455 ps. All of them were in the gate list lookahead, from the applied guard band
+(``guard_active_q``), the window start and the next window start to the HOLD times
+(``hold_time_q``, ``next_hold_time_q``). Each HOLD time subtracted the guard band from the
+low 12 bits of its window start, and the borrow chose between the high 52 bits and the high
+bits less one, beside the compares of the start with ``SCHED_TIME_NEVER`` and of its high
+bits with zero.
+
+The high bits less one and both compares are now found from the registers that a window
+start is selected from (the eight buffer slots, the end of the buffer and the walker's
+window start), selected with the start and registered beside it. The stage of the HOLD
+times keeps the 12-bit subtract, whose borrow is found by the parallel prefix, and a
+select. No cycle is added (see the scheduler note). A decrement placed after the window's
+select was built as a chain over the 52 bits and missed by 135 ps in the unit's synthesis,
+so the decrement starts from the registers.
+
+The unit's synthesis (``make pnr-synth-kt_egress_sched``, 6 ports) gives the figures below.
+The lookahead's own endpoints come from a run of the same script with reports of those
+endpoints added, which gave the same netlist.
+
+.. list-table:: Scheduler alone at the slow corner (``make pnr-synth-kt_egress_sched``)
+   :header-rows: 1
+
+   * - Figure
+     - Before (3ecc0ec)
+     - After (2d67e6b)
+   * - Estimate of the layout (ps)
+     - 16
+     - 31
+   * - Latest path of the estimate
+     - ``u_regs.pending_cbs_q`` to ``regs_err``
+     - ``regs_addr`` to ``u_regs.rdata_q``
+   * - Worst endpoint (ps)
+     - 77
+     - 109
+   * - HOLD times, worst (ps)
+     - 1,179
+     - 1,689
+   * - Window starts, worst (ps)
+     - 1,221
+     - 659
+   * - Registered parts of the HOLD times, worst (ps)
+     - none
+     - 397
+   * - Cells
+     - 241,072
+     - 251,539
+   * - Flops
+     - 34,901
+     - 35,549
+
+The unit alone did not show the full-size failure, because its HOLD times kept 1,179 ps
+before the change. The worst registered part is the decrement of a slot's window start,
+still a ripple, followed by the select. The 648 new flops are the registered parts, 54 for
+each of the two window starts of each port. The lookahead's lowest endpoint after the change
+is the stream list's search for the next entry with an interval (``group_live_q``,
+215 ps), whose RTL did not change and which kept more than 434 ps in the run before.
+
+One run of ``make synth`` (``SYNTH_THREADS=3``) on the RTL of commit 2d67e6b still misses
+in the scheduler, by 162 ps at 8 endpoints (scheduler row: 252,048 cells, 35,594 flops).
+All eight are bits 48 to 51 of the registered parts of port 4's two window starts
+(``window_terms_q``, ``next_window_terms_q``), from a slot's window start through the
+decrement and the select. No HOLD time endpoint is among the run's 200 worst. The
+decrement is built as a ripple over the 52 bits, and it must be split, for example into
+halves chosen by a compare of the lower half with zero, before the scheduler meets the
+core clock at full size.
+
 What the figures leave out
 --------------------------
 
