@@ -1290,6 +1290,16 @@ formal proofs and the tests of the mutant rows. ``formal-classifier-bmc`` alone 
 them in the solver, and ``test-bm`` with its four builds took 3.1, which each of the two
 waived rows (19 and 21) runs in full.
 
+A run of ``.ci/run`` on commit b31f594, which holds these changes and the urgent reads,
+the read register of the receive MAC Merge, the zero-interval gate list entries and the
+four new top-level tests, in a clean clone with an empty HOME and nothing else running
+but a few single-core jobs, took 26.1 minutes and 138 CPU-minutes on eight cores
+(``/usr/bin/time -v`` over ``.ci/run``: 7,953 s user and 312 s system), with 128 checks
+passed, none failed and one known failure. The saving is far larger than the estimate
+above, which left out the cores that the builds no longer oversubscribe and the objects
+that the mutant rows share. By processor time the tree needs about 69 minutes on two
+cores. It was not run on two cores.
+
 Results
 -------
 

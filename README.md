@@ -200,7 +200,8 @@ and the three longest proofs) ahead of the others, so that they do not finish la
 top-level run of the default size is made once, in the coverage build with every
 assertion on, and gives both its verdict and its coverage counts (`doc/verification.rst`).
 On two cores the release-2 tree took 67.4 minutes and 129 CPU-minutes (`.ci/run`, commit
-85da3e0). This tree took 30.8 minutes and 215 CPU-minutes on eight cores (commit 968e01b).
+85da3e0). This tree took 26.1 minutes and 138 CPU-minutes on eight cores (commit b31f594),
+about 69 minutes on two cores by its processor time.
 The builds share compiled C++ through ccache, which `.ci/run` installs, and take their
 compile jobs from make's job server (known issues).
 
@@ -393,21 +394,12 @@ found by a test, a proof or a reading of the design.
   one FIFO found no exception that the estimate reads other than a false path or a
   multicycle from the reset input to its whole clock, which would leave the rest of the
   domain's reset paths untimed, so the target fails on that whatever the RTL.
-- CI's processor time is above its aim of about 150 CPU-minutes after the release-3 work.
-  `.ci/run` in a clean clone with an empty HOME took 30.8 minutes and 215 CPU-minutes on
-  eight cores with the stream path, `kt_frer`, the transmit edit and the clock gates
-  (commit 968e01b, every check passed but one mutant row whose line number was then
-  corrected and the row rerun, `doc/verification.rst`). On two cores that is about 110
-  minutes by its processor time, close to CI's 120, and it was not measured there. The
-  release-2 tree took 67.4 minutes and 129 CPU-minutes on two cores (commit 85da3e0). The
-  added time is in the new unit benches and their coverage builds, the classifier proofs
-  with the stream table and end pipeline in them, the larger top-level builds and the
-  stream tests. The build changes up to commit ee0768e (ccache, larger generated files in
-  the coverage builds, compile jobs from make's job server) saved about 6 CPU-minutes in
-  the builds that we timed before and after, so we estimate about 209 CPU-minutes, or 105
-  minutes on two cores (`doc/verification.rst`). No full run has been made since. The rest
-  of the time is in the top-level runs, the formal proofs and the tests that the mutant
-  rows run, which no build change reaches.
+- CI on two cores was not measured. `.ci/run` in a clean clone with an empty HOME took
+  26.1 minutes and 138 CPU-minutes on eight cores on commit b31f594 (128 passed, 0 failed,
+  one known failure), against 215 CPU-minutes on commit 968e01b before the builds shared
+  compiled C++ through ccache and took their compile jobs from make's job server. By its
+  processor time that is about 69 minutes on two cores, inside CI's 120 and under the aim
+  of about 150 CPU-minutes, but no run on two cores backs it (`doc/verification.rst`).
 - The local time's error has the least margin where the marks' catch phase repeats every
   18 to 20 marks (XGMII offsets of -116, -18.3 and +69.6 ppm against a 360 MHz core
   clock). In `make test-time_local-wide` (outside CI, clocks up to 200 ppm apart) one run
