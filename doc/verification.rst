@@ -1284,7 +1284,7 @@ and builds nothing), about 6 in all. We therefore estimate this tree at about
 not a run of ``.ci/run``. It leaves out the coverage builds that we did not time before
 the changes, the shared objects of the unit benches' mutant rows and the jobs that no
 longer oversubscribe the cores, which we expect to lower it further. It is inside CI's 120
-minutes but well above the aim of about 150 CPU-minutes (README, known issues). The rest is
+minutes but well above the aim of about 150 CPU-minutes. By that estimate the rest is
 in work that these changes do not touch: the top-level runs in the coverage build, the
 formal proofs and the tests of the mutant rows. ``formal-classifier-bmc`` alone took 1.2 CPU-minutes, 0.8 of
 them in the solver, and ``test-bm`` with its four builds took 3.1, which each of the two
