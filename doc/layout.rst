@@ -395,17 +395,23 @@ new signals of the scheduler and MAC Merge interfaces, none of which the unit us
 takes in its modports, and the shared constraints give their ports the groups and budgets
 of their former ones.
 
-Both MAC Merge units were laid out again on the RTL of this tree once the constraints
-bounded the FIFO storage and the step counts of the time bus (commit 33b2d1d,
-``nice -n 10 make PNR_THREADS=3 pnr-kt_rx_mm`` and ``pnr-kt_tx_mm``, the two at a time).
-Each took under four minutes from synthesis to the end of the equivalence check. Both
-meet both corners and every crossing bound, and both routed netlists are proved. The
-transmit MAC Merge now holds the realigner, and hold repair put 9,340 buffers into it.
-Its mark bound keeps 137 ps at the slow corner, on the path from ``time_bus_mark`` through
-the compare and the adders of the local time. A run with the FIFO storage held to
-2,000 ps instead of one read period (commit f5f8fdb) placed the unit differently and
-missed that bound by 29.7 ps, from ``time_bus_mark[62]`` to ``second_q[0]``, so the margin
-is small.
+The layouts below were run again on commit b31f594 with ``nice -n 10 make PNR_THREADS=3
+pnr-<layout>``, two at a time, at a load average of about 3 on 8 cores. Each took one to
+three minutes from synthesis to the end of the equivalence check, meets both corners and
+has its routed netlist proved.
+
+* The receive MAC Merge, with its read register, meets every crossing bound. Its FIFO
+  storage now ends at the read register (``head_word_q``) and keeps 2,441 ps.
+
+The transmit MAC Merge was laid out on the RTL of this tree once the constraints bounded
+the FIFO storage and the step counts of the time bus (commit 33b2d1d, ``nice -n 10 make
+PNR_THREADS=3 pnr-kt_tx_mm``). It took under four minutes from synthesis to the end of the
+equivalence check, meets both corners and every crossing bound, and its routed netlist is
+proved. It now holds the realigner, and hold repair put 9,340 buffers into it. Its mark
+bound keeps 137 ps at the slow corner, on the path from ``time_bus_mark`` through the
+compare and the adders of the local time. A run with the FIFO storage held to 2,000 ps
+instead of one read period (commit f5f8fdb) placed the unit differently and missed that
+bound by 29.7 ps, from ``time_bus_mark[62]`` to ``second_q[0]``, so the margin is small.
 
 The buffer manager's egress block was laid out again once its read arbiter served the
 urgent reads of started frames ahead of express reads (commit b79cca3,
@@ -428,7 +434,7 @@ the slow corner. The report gives both figures apart from those of the other end
      - Routing and timing
      - Equivalence
    * - ``kt_rx_mm``
-     - 33b2d1d
+     - b31f594
      - met
      - proved
    * - ``kt_tx_mm``
@@ -587,49 +593,49 @@ The transmit MAC Merge keeps the least setup slack of the layouts that met, 53 p
 slow corner from ``core_rst_n`` to ``two_step_missed``, a path from an input of the switch
 to a unit port that has 559 ps between the two budgets.
 
-.. list-table:: Receive MAC Merge, one port (``make pnr-kt_rx_mm``, commit 33b2d1d)
+.. list-table:: Receive MAC Merge, one port (``make pnr-kt_rx_mm``, commit b31f594)
    :header-rows: 1
 
    * - Figure
      - Value
    * - Cells
-     - 25,841
+     - 26,049
    * - Macros
      - 0
    * - Area (um2)
-     - 3,626
+     - 3,671
    * - Utilization (%)
-     - 41.8
+     - 42.0
    * - Worst setup slack, ``core_clk``, slow corner (ps)
-     - 165
+     - 184
    * - Worst hold slack, ``core_clk``, slow corner (ps)
-     - 28
+     - 50
    * - Worst setup slack, ``core_clk``, fast corner (ps)
-     - 348
+     - 357
    * - Worst hold slack, ``core_clk``, fast corner (ps)
-     - 16
+     - 18
    * - Worst setup slack, ``xgmii_rx_clk``, slow corner (ps)
-     - 2,179
+     - 2,201
    * - Worst hold slack, ``xgmii_rx_clk``, slow corner (ps)
-     - 53
+     - 52
    * - Worst setup slack, ``xgmii_rx_clk``, fast corner (ps)
-     - 3,787
+     - 3,880
    * - Worst hold slack, ``xgmii_rx_clk``, fast corner (ps)
      - 18
    * - Setup slack at the clock gate's latch, slow / fast corner (ps)
      - 0 / 0, time borrowed
    * - Setup slack through the latch to the gate, slow / fast corner (ps)
-     - 1,052 / 1,180
+     - 1,058 / 1,182
    * - Gray pointer bound slack, slow / fast corner (ps)
-     - 1,835 / 1,925
+     - 1,830 / 1,923
    * - FIFO storage bound slack, slow / fast corner (ps)
-     - 1,654 / 2,246
+     - 2,441 / 2,620
    * - ``mark`` and ``mark_steps`` bound slack, slow / fast corner (ps)
-     - 155 / 1,105
+     - 183 / 1,122
    * - ``steps`` bound slack, slow / fast corner (ps)
-     - 1,932 / 1,969
+     - 1,933 / 1,968
    * - Hold buffers
-     - 416
+     - 506
    * - Router DRC violations
      - 0
    * - Unrouted nets
