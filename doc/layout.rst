@@ -402,16 +402,13 @@ has its routed netlist proved.
 
 * The receive MAC Merge, with its read register, meets every crossing bound. Its FIFO
   storage now ends at the read register (``head_word_q``) and keeps 2,441 ps.
-
-The transmit MAC Merge was laid out on the RTL of this tree once the constraints bounded
-the FIFO storage and the step counts of the time bus (commit 33b2d1d, ``nice -n 10 make
-PNR_THREADS=3 pnr-kt_tx_mm``). It took under four minutes from synthesis to the end of the
-equivalence check, meets both corners and every crossing bound, and its routed netlist is
-proved. It now holds the realigner, and hold repair put 9,340 buffers into it. Its mark
-bound keeps 137 ps at the slow corner, on the path from ``time_bus_mark`` through the
-compare and the adders of the local time. A run with the FIFO storage held to 2,000 ps
-instead of one read period (commit f5f8fdb) placed the unit differently and missed that
-bound by 29.7 ps, from ``time_bus_mark[62]`` to ``second_q[0]``, so the margin is small.
+* The transmit MAC Merge, with the decoded job flags of its controller, meets every
+  crossing bound. It holds the realigner, and hold repair put 9,461 buffers into it. Its
+  mark bound keeps 118 ps at the slow corner, on the path from ``time_bus_mark`` through
+  the compare and the adders of the local time to ``distance_error_q``. A run with the
+  FIFO storage held to 2,000 ps instead of one read period (commit f5f8fdb) placed the
+  unit differently and missed that bound by 29.7 ps, from ``time_bus_mark[62]`` to
+  ``second_q[0]``, so the margin is small.
 
 The buffer manager's egress block was laid out again once its read arbiter served the
 urgent reads of started frames ahead of express reads (commit b79cca3,
@@ -423,7 +420,7 @@ into the queue counts, and its routed netlist is proved.
 The latch of each unit's clock gate (``kt_clock_gate``) opens when the clock falls, and
 ``mm_clock_on`` reaches it after the input budget of half the period, so the latch borrows
 from its open phase and the timer shows zero slack at its input. The path through the
-latch to the gate carries the borrowed time and keeps 910 ps in the transmit MAC Merge at
+latch to the gate carries the borrowed time and keeps 1,002 ps in the transmit MAC Merge at
 the slow corner. The report gives both figures apart from those of the other endpoints.
 
 .. list-table:: Summary
@@ -438,7 +435,7 @@ the slow corner. The report gives both figures apart from those of the other end
      - met
      - proved
    * - ``kt_tx_mm``
-     - 33b2d1d
+     - b31f594
      - met
      - proved
    * - ``kt_port_ctl``
@@ -589,7 +586,7 @@ with ``BUILD=build/fdb``, and those of the runt filter and the buffer manager's 
 with ``BUILD=build/relayout``. The time unit keeps the clock's seconds in halves of 24
 bits (``doc/time.rst``), and its worst setup path at the slow corner runs from ``u_ns_q``
 to ``pps_left_q`` of the clock, through the output stage's wrap and the seconds compare.
-The transmit MAC Merge keeps the least setup slack of the layouts that met, 53 ps at the
+The transmit MAC Merge keeps the least setup slack of the layouts that met, 52 ps at the
 slow corner from ``core_rst_n`` to ``two_step_missed``, a path from an input of the switch
 to a unit port that has 559 ps between the two budgets.
 
@@ -645,49 +642,49 @@ to a unit port that has 559 ps between the two budgets.
    * - Run time of placement and routing (min)
      - 1
 
-.. list-table:: Transmit MAC Merge, one port (``make pnr-kt_tx_mm``, commit 33b2d1d)
+.. list-table:: Transmit MAC Merge, one port (``make pnr-kt_tx_mm``, commit b31f594)
    :header-rows: 1
 
    * - Figure
      - Value
    * - Cells
-     - 49,841
+     - 50,201
    * - Macros
      - 0
    * - Area (um2)
-     - 6,528
+     - 6,542
    * - Utilization (%)
-     - 47.7
+     - 47.8
    * - Worst setup slack, ``core_clk``, slow corner (ps)
-     - 53
+     - 52
    * - Worst hold slack, ``core_clk``, slow corner (ps)
-     - 38
+     - 48
    * - Worst setup slack, ``core_clk``, fast corner (ps)
-     - 300
+     - 295
    * - Worst hold slack, ``core_clk``, fast corner (ps)
      - 19
    * - Worst setup slack, ``xgmii_tx_clk``, slow corner (ps)
-     - 2,108
+     - 2,049
    * - Worst hold slack, ``xgmii_tx_clk``, slow corner (ps)
-     - 35
+     - 24
    * - Worst setup slack, ``xgmii_tx_clk``, fast corner (ps)
-     - 3,558
+     - 3,600
    * - Worst hold slack, ``xgmii_tx_clk``, fast corner (ps)
-     - 18
+     - 17
    * - Setup slack at the clock gate's latch, slow / fast corner (ps)
      - 0 / 0, time borrowed
    * - Setup slack through the latch to the gate, slow / fast corner (ps)
-     - 910 / 1,120
+     - 1,002 / 1,158
    * - Gray pointer bound slack, slow / fast corner (ps)
-     - 1,815 / 1,917
+     - 1,782 / 1,901
    * - FIFO storage bound slack, slow / fast corner (ps)
-     - 2,450 / 2,623
+     - 2,471 / 2,637
    * - ``mark`` and ``mark_steps`` bound slack, slow / fast corner (ps)
-     - 137 / 1,096
+     - 118 / 1,090
    * - ``steps`` bound slack, slow / fast corner (ps)
      - 1,933 / 1,969
    * - Hold buffers
-     - 9,340
+     - 9,461
    * - Router DRC violations
      - 0
    * - Unrouted nets
@@ -695,7 +692,7 @@ to a unit port that has 559 ps between the two budgets.
    * - Equivalence of the routed netlist
      - proved (exit 0)
    * - Run time of placement and routing (min)
-     - 2
+     - 1
 
 .. list-table:: Port control, one port (``make pnr-kt_port_ctl``, commit 444a950)
    :header-rows: 1
