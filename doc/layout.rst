@@ -138,8 +138,7 @@ are 8 times a port of at most the CPU port plus a class, so a number past the la
 would name a port above the CPU port, as in the classifier. It reads its 13 streams at
 indices taken from one-hot vectors of the streams, or at the arbiter's grant register,
 which loads such an index before its grant is used. With reads past the end of these
-arrays taken as any value, the whole block is proved in 10 s on the layout of commit
-b79cca3.
+arrays taken as any value, the whole block is proved on the layout of commit b31f594.
 
 Constraints
 -----------
@@ -409,13 +408,9 @@ has its routed netlist proved.
   FIFO storage held to 2,000 ps instead of one read period (commit f5f8fdb) placed the
   unit differently and missed that bound by 29.7 ps, from ``time_bus_mark[62]`` to
   ``second_q[0]``, so the margin is small.
-
-The buffer manager's egress block was laid out again once its read arbiter served the
-urgent reads of started frames ahead of express reads (commit b79cca3,
-``nice -n 10 make PNR_THREADS=4 pnr-kt_bm_egress``). It took about two minutes from
-synthesis to the end of the equivalence check, at a load average of about 2 on 8 cores.
-It meets both corners, with 256 ps of setup slack at the slow corner from ``append_queue``
-into the queue counts, and its routed netlist is proved.
+* The buffer manager's egress block, with a next pointer per level of its read arbiter and
+  their registered reset, keeps 205 ps of setup slack at the slow corner, from a reader's
+  ``held_count_q`` through the read arbiter to the output ``rd_bank_next``.
 
 The latch of each unit's clock gate (``kt_clock_gate``) opens when the clock falls, and
 ``mm_clock_on`` reaches it after the input budget of half the period, so the latch borrows
@@ -515,7 +510,7 @@ the slow corner. The report gives both figures apart from those of the other end
      - met
      - proved
    * - ``kt_bm_egress``
-     - b79cca3
+     - b31f594
      - met
      - proved, reads past an array's end taken as any value
    * - ``kt_bm_regs``
@@ -545,7 +540,7 @@ the channels in front of the macro pins, where the router left 2,977 violations 
 shorts. In the scheduler (one attempt, 24 macros placed by the flow) it left 1,608, most
 at the pins of macro groups. With the tree within 100 ps and the ports timed from the
 tree (see Clock trees of blocks with macros), both now meet. The egress block's tree
-reaches its registers 285 to 358 ps late, and hold repair puts in 1,705 buffers, all of
+reaches its registers 258 to 335 ps late, and hold repair puts in 664 buffers, all of
 them after global routing. The scheduler's reached them 253 to 328 ps late, and 281 hold
 buffers were put in. The scheduler's macros now stand in four columns from the shared
 script. A first run of the egress block, stopped after its tree, held the skew to 87 ps
@@ -1118,31 +1113,31 @@ to a unit port that has 559 ps between the two budgets.
    * - Run time of placement and routing (min)
      - 4
 
-.. list-table:: Buffer manager egress block (``make pnr-kt_bm_egress``, commit b79cca3)
+.. list-table:: Buffer manager egress block (``make pnr-kt_bm_egress``, commit b31f594)
    :header-rows: 1
 
    * - Figure
      - Value
    * - Cells
-     - 54,458
+     - 53,696
    * - Macros
      - 50
    * - Area (um2)
-     - 20,683
+     - 20,600
    * - Utilization (%)
-     - 37.7
+     - 37.6
    * - Worst setup slack, ``core_clk``, slow corner (ps)
-     - 256
+     - 205
    * - Worst hold slack, ``core_clk``, slow corner (ps)
-     - 20
+     - 17
    * - Worst setup slack, ``core_clk``, fast corner (ps)
-     - 802
+     - 797
    * - Worst hold slack, ``core_clk``, fast corner (ps)
-     - 18
+     - 16
    * - Clock tree latency, slow corner (ps)
-     - 285 to 358
+     - 258 to 335
    * - Hold buffers
-     - 1,705
+     - 664
    * - Router DRC violations
      - 0
    * - Unrouted nets
@@ -1150,7 +1145,7 @@ to a unit port that has 559 ps between the two budgets.
    * - Equivalence of the routed netlist
      - proved (exit 0), reads past an array's end taken as any value
    * - Run time of placement and routing (min)
-     - 1
+     - 2
 
 .. list-table:: Buffer manager admission (``make pnr-kt_bm_admit``, commit ea9027c)
    :header-rows: 1

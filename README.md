@@ -114,7 +114,7 @@ design review with its cases in `doc/design_review.rst`.
 | Frames truncated with six ports at line rate in and out and sinks refusing half the frames | none | none, 1,074 refusals for 900 frames | `make test-bm` (refuse_line_rate) |
 | Frames lost to a transmit underrun, a multicast pMAC frame started behind the express fetches of other ports, gates opened by `GATE_DEFAULT` six cycles apart or by lists 1 to 40 ns apart, preemption not active | zero loss | none, `TX_UNDERRUNS` 0 on every port, in one run and 20 rounds | `make test-top` (underrun_gate_default, underrun_gate_lists) |
 | Reads of started multicast pMAC frames while the express streams of every other port request a read in every cycle | no underrun | none at six and at eight ports | `make test-bm` (urgent_multicast) |
-| Egress block of the buffer manager with the urgent read level, 4,096 cells, slack by the layout estimate | 2,778 ps clock met | met, 28 ps to spare on the path from the readers to `rd_bank_next` (78 ps before the urgent level) | `make pnr-synth-kt_bm_egress` (outside CI) |
+| Egress block of the buffer manager with the urgent read level, 4,096 cells, slack by the layout estimate | 2,778 ps clock met | met, 49 ps to spare on the path from the readers to `rd_bank_next` | `make pnr-synth-kt_bm_egress` (outside CI, commit b31f594) |
 | Frames lost or truncated, six ports at line rate in with a gate list and two shapers per port, express frames among the others | zero loss | none, 37 refusals at the start check for 384 frames, none of the express class, and a held frame refused exactly once on each of two ports | `make test-top` (load_refusals) |
 | 64-octet frames at line rate with the starts of all six ports aligned | zero loss, line rate out | none lost, 200 rounds of six starts, every start 67.2 ns after the one before | `make test-top` (load_aligned_starts) |
 | Frames of a backlogged shaped class refused for their credit | none | none of 60 on two ports, express and preemptable | `make test-top` (load_shaped_backlog) |
@@ -133,7 +133,7 @@ design review with its cases in `doc/design_review.rst`.
 | Protocol models | no error | MAC Merge 76,263 and 62,399 states, FIFO reset handshake 418,947 states, FRER recovery pipeline 10,350,131 states, no error | `make model` (outside CI) |
 | Core clock at the slow corner, full size, before layout | 2,778 ps, 150 ps kept for layout | missed, `make synth` fails: worst -455 ps, 389 endpoints miss, in the scheduler's gate list lookahead (-455 ps), the stream end pipeline (-329 ps), the buffer manager from `core_rst_n` and in the read arbiter (-62 ps) and the transmit MAC Merge's wait count (-52 ps). The receive MAC Merge keeps 196 ps, and every crossing meets its bound. The estimate also calls the clock missed by 211 ps on a reset path (known issues) | `make synth` (outside CI, commit 91729e7) |
 | Cells, flops and macros, full size | | 1,497,323 cells, 321,680 flops, 668 macros | `make synth` (outside CI, commit 91729e7) |
-| Layout, unit by unit, both corners, equivalence of the routed netlist | no miss | 23 of 24 layouts met and proved, the scheduler, the egress block, the meta RAM, the allocator (its free list banks proved apart) and the cell RAM's data bank and link RAM among them. Both MAC Merge units meet every crossing bound (Gray pointers, FIFO storage, `mark`, `mark_steps`, `steps`), the transmit side's `mark` bound with 118 ps, on this tree's RTL (commit b31f594). The egress block meets with 256 ps of setup slack at the slow corner and is proved on this tree's RTL, with the read arbiter's urgent level (commit b79cca3). The whole cell RAM misses (known issue) | `make pnr` (outside CI) |
+| Layout, unit by unit, both corners, equivalence of the routed netlist | no miss | 23 of 24 layouts met and proved, the scheduler, the egress block, the meta RAM, the allocator (its free list banks proved apart) and the cell RAM's data bank and link RAM among them. Both MAC Merge units meet every crossing bound (Gray pointers, FIFO storage, `mark`, `mark_steps`, `steps`), the transmit side's `mark` bound with 118 ps, and the buffer manager's egress block meets with 205 ps of setup slack at the slow corner and is proved, all three on this tree's RTL (commit b31f594). The whole cell RAM misses (known issue) | `make pnr` (outside CI) |
 | Gate-level reset from X, and a top-level test on the netlist (release-2 RTL, commit 1e9288c) | every control output known, test passes | reset passes over 8 start seeds of the 96 FIFO handshake flops (2 ports, pps and the gate and HOLD outputs checked too), smoke (2 ports) and express latency (3 ports, worst 321.4 ns) pass | `make gls` (outside CI) |
 
 Synthesis figures per unit are in `doc/synthesis.rst`, layout figures in `doc/layout.rst`,
@@ -367,15 +367,15 @@ found by a test, a proof or a reading of the design.
   step counts are checked inside each MAC Merge layout only, not on the wire from the time
   unit. The transmit MAC Merge meets with 52 ps of setup slack and its mark bound with
   118 ps, and a run that placed it differently missed the mark bound by 29.7 ps. Both MAC
-  Merge layouts (commit b31f594) and the buffer manager's egress block (commit b79cca3)
-  are of this tree's RTL, the others of commit 037cbe5 or earlier (`doc/layout.rst` names
-  each one's commit). This tree's later changes to the buffer manager's other blocks, the
+  Merge layouts and that of the buffer manager's egress block are of this tree's RTL
+  (commit b31f594), the others of commit 037cbe5 or earlier (`doc/layout.rst` names each
+  one's commit). This tree's later changes to the buffer manager's other blocks, the
   scheduler, host and time unit are not laid out. Paths into the synchronizers other than
   the FIFO pointers and the step count are cut in the layouts.
 - The layouts of the blocks with many macros (scheduler, egress block, cell and meta RAMs)
   time their ports from the clock's arrival at one of their registers, on the ground that
   the top's tree is balanced to each block's insertion delay, which holds only once a
-  layout of the whole switch balances it (285 to 358 ps in the egress block). Their trees
+  layout of the whole switch balances it (258 to 335 ps in the egress block). Their trees
   are held within 100 ps of skew. Without that balance their inputs would need hold
   buffers for the whole latency, as in their earlier layouts.
 - Timing at 360 MHz, slow corner, before layout (`make synth`, `doc/synthesis.rst`): on
@@ -493,12 +493,13 @@ found by a test, a proof or a reading of the design.
   by that bound. The delay that the urgent reads add to an express frame is bounded only on
   paper (481 ns with the 306.2 ns measured at six ports, 586 ns at eight ports, where the
   latency test does not run). In the egress block's unit synthesis the path from the
-  readers to `rd_bank_next` keeps 28 ps, 50 ps less than before, and in the first
-  full-size synthesis with the urgent level (commit 91729e7) the buffer manager misses by
-  up to 62 ps, the read arbiter's `express_after_q` and `other_after_q` among its failing
-  endpoints.
-  The egress block's layout meets both corners on this RTL, with 256 ps of setup slack at
-  the slow corner on its worst path (`make pnr-kt_bm_egress`).
+  readers to `rd_bank_next` keeps 49 ps by the layout estimate (commit b31f594), and in
+  the first full-size synthesis with the urgent level (commit 91729e7) the buffer manager
+  misses by up to 62 ps, the read arbiter's `express_after_q` and `other_after_q` among
+  its failing endpoints.
+  The egress block's layout meets both corners on this RTL, with 205 ps of setup slack at
+  the slow corner, on the path from the readers to `rd_bank_next` (`make pnr-kt_bm_egress`,
+  commit b31f594).
 - The count of two-step frames that find the transmit tag queue full is checked at the top
   level only at zero (`time_two_step_full`). By the latencies of `doc/tx_mm.rst` a flagged
   frame's tag waits at most about 140 ns and flagged frames on the pins are at least
