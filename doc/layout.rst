@@ -411,6 +411,8 @@ has its routed netlist proved.
 * The buffer manager's egress block, with a next pointer per level of its read arbiter and
   their registered reset, keeps 205 ps of setup slack at the slow corner, from a reader's
   ``held_count_q`` through the read arbiter to the output ``rd_bank_next``.
+* The buffer manager's register block, with its registered reset, keeps 791 ps, from
+  ``drop_pulse`` into the drop increments.
 
 The latch of each unit's clock gate (``kt_clock_gate``) opens when the clock falls, and
 ``mm_clock_on`` reaches it after the input budget of half the period, so the latch borrows
@@ -514,7 +516,7 @@ the slow corner. The report gives both figures apart from those of the other end
      - met
      - proved, reads past an array's end taken as any value
    * - ``kt_bm_regs``
-     - 0a3b0f0
+     - b31f594
      - met
      - proved
    * - ``kt_bm_meta_ram``
@@ -1207,25 +1209,25 @@ to a unit port that has 559 ps between the two budgets.
    * - Run time of placement and routing (min)
      - 2
 
-.. list-table:: Buffer manager registers, 4 ports (``make pnr-kt_bm_regs``, commit 0a3b0f0)
+.. list-table:: Buffer manager registers, 4 ports (``make pnr-kt_bm_regs``, commit b31f594)
    :header-rows: 1
 
    * - Figure
      - Value
    * - Cells
-     - 36,410
+     - 41,982
    * - Macros
      - 0
    * - Area (um2)
-     - 4,514
+     - 5,240
    * - Utilization (%)
-     - 42.8
+     - 42.5
    * - Worst setup slack, ``core_clk``, slow corner (ps)
-     - 686
+     - 791
    * - Worst hold slack, ``core_clk``, slow corner (ps)
-     - 67
+     - 68
    * - Worst setup slack, ``core_clk``, fast corner (ps)
-     - 1,067
+     - 1,118
    * - Worst hold slack, ``core_clk``, fast corner (ps)
      - 25
    * - Router DRC violations
@@ -1235,7 +1237,7 @@ to a unit port that has 559 ps between the two budgets.
    * - Equivalence of the routed netlist
      - proved (exit 0)
    * - Run time of placement and routing (min)
-     - 3
+     - 1
 
 .. list-table:: Buffer manager meta RAM (``make pnr-kt_bm_meta_ram``, commit 289be2a)
    :header-rows: 1

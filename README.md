@@ -133,7 +133,7 @@ design review with its cases in `doc/design_review.rst`.
 | Protocol models | no error | MAC Merge 76,263 and 62,399 states, FIFO reset handshake 418,947 states, FRER recovery pipeline 10,350,131 states, no error | `make model` (outside CI) |
 | Core clock at the slow corner, full size, before layout | 2,778 ps, 150 ps kept for layout | missed, `make synth` fails: worst -455 ps, 389 endpoints miss, in the scheduler's gate list lookahead (-455 ps), the stream end pipeline (-329 ps), the buffer manager from `core_rst_n` and in the read arbiter (-62 ps) and the transmit MAC Merge's wait count (-52 ps). The receive MAC Merge keeps 196 ps, and every crossing meets its bound. The estimate also calls the clock missed by 211 ps on a reset path (known issues) | `make synth` (outside CI, commit 91729e7) |
 | Cells, flops and macros, full size | | 1,497,323 cells, 321,680 flops, 668 macros | `make synth` (outside CI, commit 91729e7) |
-| Layout, unit by unit, both corners, equivalence of the routed netlist | no miss | 23 of 24 layouts met and proved, the scheduler, the egress block, the meta RAM, the allocator (its free list banks proved apart) and the cell RAM's data bank and link RAM among them. Both MAC Merge units meet every crossing bound (Gray pointers, FIFO storage, `mark`, `mark_steps`, `steps`), the transmit side's `mark` bound with 118 ps, and the buffer manager's egress block meets with 205 ps of setup slack at the slow corner and is proved, all three on this tree's RTL (commit b31f594). The whole cell RAM misses (known issue) | `make pnr` (outside CI) |
+| Layout, unit by unit, both corners, equivalence of the routed netlist | no miss | 23 of 24 layouts met and proved, the scheduler, the egress block, the meta RAM, the allocator (its free list banks proved apart) and the cell RAM's data bank and link RAM among them. Both MAC Merge units meet every crossing bound (Gray pointers, FIFO storage, `mark`, `mark_steps`, `steps`), the transmit side's `mark` bound with 118 ps, and the buffer manager's egress block (205 ps of setup slack at the slow corner) and register block meet and are proved, all four on this tree's RTL (commit b31f594). The whole cell RAM misses (known issue) | `make pnr` (outside CI) |
 | Gate-level reset from X, and a top-level test on the netlist (release-2 RTL, commit 1e9288c) | every control output known, test passes | reset passes over 8 start seeds of the 96 FIFO handshake flops (2 ports, pps and the gate and HOLD outputs checked too), smoke (2 ports) and express latency (3 ports, worst 321.4 ns) pass | `make gls` (outside CI) |
 
 Synthesis figures per unit are in `doc/synthesis.rst`, layout figures in `doc/layout.rst`,
@@ -367,11 +367,12 @@ found by a test, a proof or a reading of the design.
   step counts are checked inside each MAC Merge layout only, not on the wire from the time
   unit. The transmit MAC Merge meets with 52 ps of setup slack and its mark bound with
   118 ps, and a run that placed it differently missed the mark bound by 29.7 ps. Both MAC
-  Merge layouts and that of the buffer manager's egress block are of this tree's RTL
-  (commit b31f594), the others of commit 037cbe5 or earlier (`doc/layout.rst` names each
-  one's commit). This tree's later changes to the buffer manager's other blocks, the
-  scheduler, host and time unit are not laid out. Paths into the synchronizers other than
-  the FIFO pointers and the step count are cut in the layouts.
+  Merge layouts and those of the buffer manager's egress block and register block are of
+  this tree's RTL (commit b31f594), the others of commit 037cbe5 or earlier
+  (`doc/layout.rst` names each one's commit). This tree's later changes to the buffer
+  manager's other blocks, the scheduler, host and time unit are not laid out. Paths into
+  the synchronizers other than the FIFO pointers and the step count are cut in the
+  layouts.
 - The layouts of the blocks with many macros (scheduler, egress block, cell and meta RAMs)
   time their ports from the clock's arrival at one of their registers, on the ground that
   the top's tree is balanced to each block's insertion delay, which holds only once a
