@@ -138,8 +138,7 @@ are 8 times a port of at most the CPU port plus a class, so a number past the la
 would name a port above the CPU port, as in the classifier. It reads its 13 streams at
 indices taken from one-hot vectors of the streams, or at the arbiter's grant register,
 which loads such an index before its grant is used. With reads past the end of these
-arrays taken as any value, the whole block is proved in 10 s on the layout of commit
-b79cca3.
+arrays taken as any value, the whole block is proved on the layout of commit b31f594.
 
 Constraints
 -----------
@@ -395,29 +394,30 @@ new signals of the scheduler and MAC Merge interfaces, none of which the unit us
 takes in its modports, and the shared constraints give their ports the groups and budgets
 of their former ones.
 
-Both MAC Merge units were laid out again on the RTL of this tree once the constraints
-bounded the FIFO storage and the step counts of the time bus (commit 33b2d1d,
-``nice -n 10 make PNR_THREADS=3 pnr-kt_rx_mm`` and ``pnr-kt_tx_mm``, the two at a time).
-Each took under four minutes from synthesis to the end of the equivalence check. Both
-meet both corners and every crossing bound, and both routed netlists are proved. The
-transmit MAC Merge now holds the realigner, and hold repair put 9,340 buffers into it.
-Its mark bound keeps 137 ps at the slow corner, on the path from ``time_bus_mark`` through
-the compare and the adders of the local time. A run with the FIFO storage held to
-2,000 ps instead of one read period (commit f5f8fdb) placed the unit differently and
-missed that bound by 29.7 ps, from ``time_bus_mark[62]`` to ``second_q[0]``, so the margin
-is small.
+The layouts below were run again on commit b31f594 with ``nice -n 10 make PNR_THREADS=3
+pnr-<layout>``, two at a time, at a load average of about 3 on 8 cores. Each took one to
+three minutes from synthesis to the end of the equivalence check, meets both corners and
+has its routed netlist proved.
 
-The buffer manager's egress block was laid out again once its read arbiter served the
-urgent reads of started frames ahead of express reads (commit b79cca3,
-``nice -n 10 make PNR_THREADS=4 pnr-kt_bm_egress``). It took about two minutes from
-synthesis to the end of the equivalence check, at a load average of about 2 on 8 cores.
-It meets both corners, with 256 ps of setup slack at the slow corner from ``append_queue``
-into the queue counts, and its routed netlist is proved.
+* The receive MAC Merge, with its read register, meets every crossing bound. Its FIFO
+  storage now ends at the read register (``head_word_q``) and keeps 2,441 ps.
+* The transmit MAC Merge, with the decoded job flags of its controller, meets every
+  crossing bound. It holds the realigner, and hold repair put 9,461 buffers into it. Its
+  mark bound keeps 118 ps at the slow corner, on the path from ``time_bus_mark`` through
+  the compare and the adders of the local time to ``distance_error_q``. A run with the
+  FIFO storage held to 2,000 ps instead of one read period (commit f5f8fdb) placed the
+  unit differently and missed that bound by 29.7 ps, from ``time_bus_mark[62]`` to
+  ``second_q[0]``, so the margin is small.
+* The buffer manager's egress block, with a next pointer per level of its read arbiter and
+  their registered reset, keeps 205 ps of setup slack at the slow corner, from a reader's
+  ``held_count_q`` through the read arbiter to the output ``rd_bank_next``.
+* The buffer manager's register block, with its registered reset, keeps 791 ps, from
+  ``drop_pulse`` into the drop increments.
 
 The latch of each unit's clock gate (``kt_clock_gate``) opens when the clock falls, and
 ``mm_clock_on`` reaches it after the input budget of half the period, so the latch borrows
 from its open phase and the timer shows zero slack at its input. The path through the
-latch to the gate carries the borrowed time and keeps 910 ps in the transmit MAC Merge at
+latch to the gate carries the borrowed time and keeps 1,002 ps in the transmit MAC Merge at
 the slow corner. The report gives both figures apart from those of the other endpoints.
 
 .. list-table:: Summary
@@ -428,11 +428,11 @@ the slow corner. The report gives both figures apart from those of the other end
      - Routing and timing
      - Equivalence
    * - ``kt_rx_mm``
-     - 33b2d1d
+     - b31f594
      - met
      - proved
    * - ``kt_tx_mm``
-     - 33b2d1d
+     - b31f594
      - met
      - proved
    * - ``kt_port_ctl``
@@ -512,11 +512,11 @@ the slow corner. The report gives both figures apart from those of the other end
      - met
      - proved
    * - ``kt_bm_egress``
-     - b79cca3
+     - b31f594
      - met
      - proved, reads past an array's end taken as any value
    * - ``kt_bm_regs``
-     - 0a3b0f0
+     - b31f594
      - met
      - proved
    * - ``kt_bm_meta_ram``
@@ -542,7 +542,7 @@ the channels in front of the macro pins, where the router left 2,977 violations 
 shorts. In the scheduler (one attempt, 24 macros placed by the flow) it left 1,608, most
 at the pins of macro groups. With the tree within 100 ps and the ports timed from the
 tree (see Clock trees of blocks with macros), both now meet. The egress block's tree
-reaches its registers 285 to 358 ps late, and hold repair puts in 1,705 buffers, all of
+reaches its registers 258 to 335 ps late, and hold repair puts in 664 buffers, all of
 them after global routing. The scheduler's reached them 253 to 328 ps late, and 281 hold
 buffers were put in. The scheduler's macros now stand in four columns from the shared
 script. A first run of the egress block, stopped after its tree, held the skew to 87 ps
@@ -583,53 +583,53 @@ with ``BUILD=build/fdb``, and those of the runt filter and the buffer manager's 
 with ``BUILD=build/relayout``. The time unit keeps the clock's seconds in halves of 24
 bits (``doc/time.rst``), and its worst setup path at the slow corner runs from ``u_ns_q``
 to ``pps_left_q`` of the clock, through the output stage's wrap and the seconds compare.
-The transmit MAC Merge keeps the least setup slack of the layouts that met, 53 ps at the
+The transmit MAC Merge keeps the least setup slack of the layouts that met, 52 ps at the
 slow corner from ``core_rst_n`` to ``two_step_missed``, a path from an input of the switch
 to a unit port that has 559 ps between the two budgets.
 
-.. list-table:: Receive MAC Merge, one port (``make pnr-kt_rx_mm``, commit 33b2d1d)
+.. list-table:: Receive MAC Merge, one port (``make pnr-kt_rx_mm``, commit b31f594)
    :header-rows: 1
 
    * - Figure
      - Value
    * - Cells
-     - 25,841
+     - 26,049
    * - Macros
      - 0
    * - Area (um2)
-     - 3,626
+     - 3,671
    * - Utilization (%)
-     - 41.8
+     - 42.0
    * - Worst setup slack, ``core_clk``, slow corner (ps)
-     - 165
+     - 184
    * - Worst hold slack, ``core_clk``, slow corner (ps)
-     - 28
+     - 50
    * - Worst setup slack, ``core_clk``, fast corner (ps)
-     - 348
+     - 357
    * - Worst hold slack, ``core_clk``, fast corner (ps)
-     - 16
+     - 18
    * - Worst setup slack, ``xgmii_rx_clk``, slow corner (ps)
-     - 2,179
+     - 2,201
    * - Worst hold slack, ``xgmii_rx_clk``, slow corner (ps)
-     - 53
+     - 52
    * - Worst setup slack, ``xgmii_rx_clk``, fast corner (ps)
-     - 3,787
+     - 3,880
    * - Worst hold slack, ``xgmii_rx_clk``, fast corner (ps)
      - 18
    * - Setup slack at the clock gate's latch, slow / fast corner (ps)
      - 0 / 0, time borrowed
    * - Setup slack through the latch to the gate, slow / fast corner (ps)
-     - 1,052 / 1,180
+     - 1,058 / 1,182
    * - Gray pointer bound slack, slow / fast corner (ps)
-     - 1,835 / 1,925
+     - 1,830 / 1,923
    * - FIFO storage bound slack, slow / fast corner (ps)
-     - 1,654 / 2,246
+     - 2,441 / 2,620
    * - ``mark`` and ``mark_steps`` bound slack, slow / fast corner (ps)
-     - 155 / 1,105
+     - 183 / 1,122
    * - ``steps`` bound slack, slow / fast corner (ps)
-     - 1,932 / 1,969
+     - 1,933 / 1,968
    * - Hold buffers
-     - 416
+     - 506
    * - Router DRC violations
      - 0
    * - Unrouted nets
@@ -639,49 +639,49 @@ to a unit port that has 559 ps between the two budgets.
    * - Run time of placement and routing (min)
      - 1
 
-.. list-table:: Transmit MAC Merge, one port (``make pnr-kt_tx_mm``, commit 33b2d1d)
+.. list-table:: Transmit MAC Merge, one port (``make pnr-kt_tx_mm``, commit b31f594)
    :header-rows: 1
 
    * - Figure
      - Value
    * - Cells
-     - 49,841
+     - 50,201
    * - Macros
      - 0
    * - Area (um2)
-     - 6,528
+     - 6,542
    * - Utilization (%)
-     - 47.7
+     - 47.8
    * - Worst setup slack, ``core_clk``, slow corner (ps)
-     - 53
+     - 52
    * - Worst hold slack, ``core_clk``, slow corner (ps)
-     - 38
+     - 48
    * - Worst setup slack, ``core_clk``, fast corner (ps)
-     - 300
+     - 295
    * - Worst hold slack, ``core_clk``, fast corner (ps)
      - 19
    * - Worst setup slack, ``xgmii_tx_clk``, slow corner (ps)
-     - 2,108
+     - 2,049
    * - Worst hold slack, ``xgmii_tx_clk``, slow corner (ps)
-     - 35
+     - 24
    * - Worst setup slack, ``xgmii_tx_clk``, fast corner (ps)
-     - 3,558
+     - 3,600
    * - Worst hold slack, ``xgmii_tx_clk``, fast corner (ps)
-     - 18
+     - 17
    * - Setup slack at the clock gate's latch, slow / fast corner (ps)
      - 0 / 0, time borrowed
    * - Setup slack through the latch to the gate, slow / fast corner (ps)
-     - 910 / 1,120
+     - 1,002 / 1,158
    * - Gray pointer bound slack, slow / fast corner (ps)
-     - 1,815 / 1,917
+     - 1,782 / 1,901
    * - FIFO storage bound slack, slow / fast corner (ps)
-     - 2,450 / 2,623
+     - 2,471 / 2,637
    * - ``mark`` and ``mark_steps`` bound slack, slow / fast corner (ps)
-     - 137 / 1,096
+     - 118 / 1,090
    * - ``steps`` bound slack, slow / fast corner (ps)
      - 1,933 / 1,969
    * - Hold buffers
-     - 9,340
+     - 9,461
    * - Router DRC violations
      - 0
    * - Unrouted nets
@@ -689,7 +689,7 @@ to a unit port that has 559 ps between the two budgets.
    * - Equivalence of the routed netlist
      - proved (exit 0)
    * - Run time of placement and routing (min)
-     - 2
+     - 1
 
 .. list-table:: Port control, one port (``make pnr-kt_port_ctl``, commit 444a950)
    :header-rows: 1
@@ -1115,31 +1115,31 @@ to a unit port that has 559 ps between the two budgets.
    * - Run time of placement and routing (min)
      - 4
 
-.. list-table:: Buffer manager egress block (``make pnr-kt_bm_egress``, commit b79cca3)
+.. list-table:: Buffer manager egress block (``make pnr-kt_bm_egress``, commit b31f594)
    :header-rows: 1
 
    * - Figure
      - Value
    * - Cells
-     - 54,458
+     - 53,696
    * - Macros
      - 50
    * - Area (um2)
-     - 20,683
+     - 20,600
    * - Utilization (%)
-     - 37.7
+     - 37.6
    * - Worst setup slack, ``core_clk``, slow corner (ps)
-     - 256
+     - 205
    * - Worst hold slack, ``core_clk``, slow corner (ps)
-     - 20
+     - 17
    * - Worst setup slack, ``core_clk``, fast corner (ps)
-     - 802
+     - 797
    * - Worst hold slack, ``core_clk``, fast corner (ps)
-     - 18
+     - 16
    * - Clock tree latency, slow corner (ps)
-     - 285 to 358
+     - 258 to 335
    * - Hold buffers
-     - 1,705
+     - 664
    * - Router DRC violations
      - 0
    * - Unrouted nets
@@ -1147,7 +1147,7 @@ to a unit port that has 559 ps between the two budgets.
    * - Equivalence of the routed netlist
      - proved (exit 0), reads past an array's end taken as any value
    * - Run time of placement and routing (min)
-     - 1
+     - 2
 
 .. list-table:: Buffer manager admission (``make pnr-kt_bm_admit``, commit ea9027c)
    :header-rows: 1
@@ -1209,25 +1209,25 @@ to a unit port that has 559 ps between the two budgets.
    * - Run time of placement and routing (min)
      - 2
 
-.. list-table:: Buffer manager registers, 4 ports (``make pnr-kt_bm_regs``, commit 0a3b0f0)
+.. list-table:: Buffer manager registers, 4 ports (``make pnr-kt_bm_regs``, commit b31f594)
    :header-rows: 1
 
    * - Figure
      - Value
    * - Cells
-     - 36,410
+     - 41,982
    * - Macros
      - 0
    * - Area (um2)
-     - 4,514
+     - 5,240
    * - Utilization (%)
-     - 42.8
+     - 42.5
    * - Worst setup slack, ``core_clk``, slow corner (ps)
-     - 686
+     - 791
    * - Worst hold slack, ``core_clk``, slow corner (ps)
-     - 67
+     - 68
    * - Worst setup slack, ``core_clk``, fast corner (ps)
-     - 1,067
+     - 1,118
    * - Worst hold slack, ``core_clk``, fast corner (ps)
      - 25
    * - Router DRC violations
@@ -1237,7 +1237,7 @@ to a unit port that has 559 ps between the two budgets.
    * - Equivalence of the routed netlist
      - proved (exit 0)
    * - Run time of placement and routing (min)
-     - 3
+     - 1
 
 .. list-table:: Buffer manager meta RAM (``make pnr-kt_bm_meta_ram``, commit 289be2a)
    :header-rows: 1
