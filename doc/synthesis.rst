@@ -1482,6 +1482,118 @@ decrement is built as a ripple over the 52 bits, and it must be split, for examp
 halves chosen by a compare of the lower half with zero, before the scheduler meets the
 core clock at full size.
 
+Whole switch on the tree of the sign-off
+----------------------------------------
+
+One run of ``make synth`` on commit b69aca3 (the gate lists that skip entries of interval
+zero, the urgent reads, the registered resets of the read arbiter and the buffer manager's
+registers, the receive read register and the transmit controller's decoded job flags) gives
+1,535,237 cells, 326,289 flops and 668 macros, with an area of 764,066 um2. The target
+fails. 1,668 endpoints miss the core clock, with a worst slack of -312 ps and a total
+negative slack of -288,479 ps, and the estimate of the layout calls the core clock missed by
+194 ps on a reset path into a synchronizer. Every crossing meets its bound (705 ps or more
+from the core clock, 1,813 ps or more from the XGMII clocks), and every XGMII clock meets
+with 705 ps or more.
+
+.. list-table:: Default build at the slow corner (``make synth``, commit b69aca3)
+   :header-rows: 1
+
+   * - Instance
+     - Copies
+     - Cells
+     - Flops
+     - Macros
+     - Worst slack ``core_clk`` (ps)
+     - Endpoints that miss
+   * - ``u_rx_mm``
+     - 6
+     - 145,813
+     - 31,056
+     - 0
+     - 443
+     - 0
+   * - ``u_tx_mm``
+     - 6
+     - 229,978
+     - 54,732
+     - 0
+     - 139
+     - 0
+   * - ``u_port_ctl``
+     - 6
+     - 48,743
+     - 9,852
+     - 0
+     - 214
+     - 0
+   * - ``u_express_filter``, ``u_pmac_filter``
+     - 6 each
+     - 14,280 each
+     - 14,280 each
+     - 0
+     - 1,236
+     - 0
+   * - ``u_classifier``
+     - 1
+     - 123,046
+     - 27,183
+     - 104
+     - -312
+     - 1,560
+   * - ``u_fdb``
+     - 1
+     - 98,498
+     - 22,753
+     - 16
+     - 279
+     - 0
+   * - ``u_bm``
+     - 1
+     - 498,367
+     - 108,987
+     - 520
+     - -15
+     - 1
+   * - ``u_egress_sched``
+     - 1
+     - 252,758
+     - 35,594
+     - 28
+     - -95
+     - 107
+   * - ``u_host``
+     - 1
+     - 19,210
+     - 4,789
+     - 0
+     - 184
+     - 0
+   * - ``u_time``
+     - 1
+     - 13,385
+     - 3,451
+     - 0
+     - 348
+     - 0
+
+The misses fall on four paths:
+
+* Stream end pipeline, age table (1,425 endpoints, -312 ps). The carry of the meter time's
+  increment selects the update of all 1,024 age entries. The same table also takes
+  ``core_rst_n`` straight into its 1,024 entries (-152 ps).
+* Stream end pipeline, meter (135 endpoints, -303 ps), from ``s6_valid`` into ``s6`` and
+  ``s7`` and the products, the path of the two earlier attempts.
+* Scheduler, ``started_q`` (107 endpoints, -95 ps), from ``core_rst_n`` through the
+  reset's fan-out in the scheduler. The window start's decrement, which missed by 162 ps on
+  2d67e6b, is not among the 200 worst endpoints.
+* Buffer manager, ``pop_queue_q`` (1 endpoint, -15 ps), from ``core_rst_n`` through the
+  transmit MAC Merge's handshake into the egress block's pop logic.
+
+The transmit MAC Merge keeps 139 ps, the host 184 ps and the port control 214 ps. The
+misses of the age table, the scheduler and the buffer manager are reset or fan-out paths,
+which a registered copy of the reset or a carry found a cycle ahead would shorten. They
+were not changed on this tree.
+
 What the figures leave out
 --------------------------
 

@@ -131,10 +131,10 @@ design review with its cases in `doc/design_review.rst`.
 | Cover points of the test plan | every point hit | 115 of 115 | `make coverage` |
 | FRER result after E0, 8 ports of 64-octet frames with aligned ends and two recovery updates each | 20 cycles | 20 cycles worst, 27 cycles after the end event (budget 54), no end lost, every result and counter equal to the model | `make test-frer` (line_rate) |
 | Protocol models | no error | MAC Merge 76,263 and 62,399 states, FIFO reset handshake 418,947 states, FRER recovery pipeline 10,350,131 states, no error | `make model` (outside CI) |
-| Core clock at the slow corner, full size, before layout | 2,778 ps, 150 ps kept for layout | missed, `make synth` fails: worst -455 ps, 389 endpoints miss, in the scheduler's gate list lookahead (-455 ps), the stream end pipeline (-329 ps), the buffer manager from `core_rst_n` and in the read arbiter (-62 ps) and the transmit MAC Merge's wait count (-52 ps). The receive MAC Merge keeps 196 ps, and every crossing meets its bound. The estimate also calls the clock missed by 211 ps on a reset path (known issues) | `make synth` (outside CI, commit 91729e7) |
-| Cells, flops and macros, full size | | 1,497,323 cells, 321,680 flops, 668 macros | `make synth` (outside CI, commit 91729e7) |
+| Core clock at the slow corner, full size, before layout | 2,778 ps, 150 ps kept for layout | missed, `make synth` fails: worst -312 ps, 1,668 endpoints miss, in the stream end pipeline (age table -312 ps, meter -303 ps), the scheduler from `core_rst_n` (-95 ps) and the buffer manager from `core_rst_n` (-15 ps). The transmit MAC Merge keeps 139 ps, and every crossing meets its bound. The estimate also calls the clock missed by 194 ps on a reset path (known issues) | `make synth` (outside CI, commit b69aca3) |
+| Cells, flops and macros, full size | | 1,535,237 cells, 326,289 flops, 668 macros | `make synth` (outside CI, commit b69aca3) |
 | Layout, unit by unit, both corners, equivalence of the routed netlist | no miss | 23 of 24 layouts met and proved, the scheduler, the egress block, the meta RAM, the allocator (its free list banks proved apart) and the cell RAM's data bank and link RAM among them. Both MAC Merge units meet every crossing bound (Gray pointers, FIFO storage, `mark`, `mark_steps`, `steps`), the transmit side's `mark` bound with 118 ps, and the buffer manager's egress block (205 ps of setup slack at the slow corner) and register block meet and are proved, all four on this tree's RTL (commit b31f594). The whole cell RAM misses (known issue) | `make pnr` (outside CI) |
-| Gate-level reset from X, and a top-level test on the netlist (release-2 RTL, commit 1e9288c) | every control output known, test passes | reset passes over 8 start seeds of the 96 FIFO handshake flops (2 ports, pps and the gate and HOLD outputs checked too), smoke (2 ports) and express latency (3 ports, worst 321.4 ns) pass | `make gls` (outside CI) |
+| Gate-level reset from X, and a top-level test on the netlist (commit b69aca3) | every control output known, test passes | reset passes over 8 start seeds of the 96 FIFO handshake flops (2 ports, pps and the gate and HOLD outputs checked too), smoke (2 ports) and express latency (3 ports, worst 340.6 ns) pass | `make gls` (outside CI) |
 
 Synthesis figures per unit are in `doc/synthesis.rst`, layout figures in `doc/layout.rst`,
 coverage in `doc/coverage.rst` and proofs in `doc/formal.rst`.
@@ -381,20 +381,25 @@ found by a test, a proof or a reading of the design.
   are held within 100 ps of skew. Without that balance their inputs would need hold
   buffers for the whole latency, as in their earlier layouts.
 - Timing at 360 MHz, slow corner, before layout (`make synth`, `doc/synthesis.rst`): on
-  commit 91729e7, with the release-3 logic, the clock crossings bounded and the resets
-  timed, 389 endpoints miss the core clock and the target fails. The scheduler's gate list
-  lookahead misses by up to 455 ps at 172 endpoints (`window_start_q` to `hold_time_q`),
-  the stream end pipeline by up to 329 ps at 167 (into the meter's `s6`, `s7` and
-  products), the buffer manager by up to 62 ps at 38 (`core_rst_n` to `admit_inc_q`, the
-  class thresholds and the read arbiter's `express_after_q`), and the transmit MAC Merge
-  by up to 52 ps at 12 (`job_q` to `wait_octets`, with its RTL as on commit bcb948c, where
-  it kept 89 ps). The host keeps 176 ps. The layout estimate also calls the core clock
-  missed by 211 ps on the path from `xgmii_tx_rst_n` to the first flop of a synchronizer,
-  because it holds each pin to one required time and takes the crossing bound for the
-  reset, which the timing of the endpoint meets with 1,644 ps or more. Scratch runs on
-  one FIFO found no exception that the estimate reads other than a false path or a
-  multicycle from the reset input to its whole clock, which would leave the rest of the
-  domain's reset paths untimed, so the target fails on that whatever the RTL.
+  commit b69aca3, with the release-3 logic, the clock crossings bounded and the resets
+  timed, 1,668 endpoints miss the core clock and the target fails. The stream end pipeline
+  misses by up to 312 ps at 1,425 age entries (the carry of the meter time's increment
+  selects the update of all 1,024, and `core_rst_n` loads them directly, -152 ps) and by up
+  to 303 ps at 135 endpoints of its meter (`s6`, `s7` and the products). The scheduler
+  misses by 95 ps at 107 endpoints of `started_q`, from `core_rst_n` through the reset's
+  fan-out, and the buffer manager by 15 ps at `pop_queue_q`, from `core_rst_n` through the
+  transmit MAC Merge's handshake. Two attempts were made at the meter (see the release-3
+  line above) and two at the scheduler's window start, which no longer shows among the 200
+  worst endpoints. The age table, scheduler and buffer manager paths were not attempted.
+  The transmit MAC Merge keeps 139 ps, under the 150 ps held back for layout. The layout
+  estimate also calls the core clock missed by 194 ps on the path from `xgmii_rx_rst_n` to
+  the first flop of a synchronizer (`steps_sync`), because it holds each pin to one
+  required time and takes the crossing bound for the reset, which the timing of the
+  endpoint meets with 2,700 ps or more. Scratch runs on one FIFO found no exception that
+  the estimate reads other than a false path or a multicycle from the reset input to its
+  whole clock, which would leave the rest of the domain's reset paths untimed. A
+  synchronizer whose first flop has no reset would take the reset off that pin, but needs
+  the FIFO reset handshake proved again, and was not tried.
 - CI on two cores was not measured. `.ci/run` in a clean clone with an empty HOME took
   26.1 minutes and 138 CPU-minutes on eight cores on commit b31f594 (128 passed, 0 failed,
   one known failure), against 215 CPU-minutes on commit 968e01b before the builds shared
