@@ -148,6 +148,8 @@ LAYOUT_DENSE_PINS_kt_fdb_stages := 1
 LAYOUT_UTILIZATION_kt_bm_alloc := 25
 LAYOUT_DENSE_PINS_kt_bm_alloc := 1
 LAYOUT_UTILIZATION_kt_bm_meta_ram := 25
+LAYOUT_UTILIZATION_kt_classifier := 36
+LAYOUT_DENSITY_kt_classifier := 0.50
 LAYOUT_UTILIZATION_kt_bm_egress := 36
 LAYOUT_DENSITY_kt_bm_egress := 0.50
 # The cell RAM stands its macros bank by bank, each half of a bank in a column of its own
@@ -164,6 +166,7 @@ $(foreach unit,$(LAYOUT_UNITS),$(eval LAYOUT_DENSITY_$(unit) ?= 0.55))
 # by syn/layout/macros.tcl, in um. A column height of core fills the core's height less
 # its margins, and a channel of pins is sized for the nets of the pins that face it.
 LAYOUT_MACROS_kt_fdb_way := fakeram7_2048x39
+LAYOUT_MACROS_kt_classifier := fakeram7_256x32 fakeregfile_128x64
 LAYOUT_MACROS_kt_egress_sched := fakeregfile_128x64
 LAYOUT_MACROS_kt_bm_alloc := fakeregfile_128x64
 LAYOUT_MACROS_kt_bm_egress := fakeregfile_128x64
@@ -178,6 +181,8 @@ LAYOUT_MACRO_COLUMN_kt_bm_egress := core
 LAYOUT_MACRO_CHANNEL_kt_bm_egress := 12.96
 LAYOUT_MACRO_COLUMN_kt_egress_sched := core
 LAYOUT_MACRO_CHANNEL_kt_egress_sched := 12.96
+LAYOUT_MACRO_COLUMN_kt_classifier := core
+LAYOUT_MACRO_CHANNEL_kt_classifier := 12.96
 LAYOUT_MACRO_COLUMN_kt_bm_cell_ram := 340
 LAYOUT_MACRO_CHANNEL_kt_bm_cell_ram := pins
 LAYOUT_MACRO_ORDER_kt_bm_cell_ram := columns
@@ -201,8 +206,8 @@ LAYOUT_MACRO_CHANNEL_kt_bm_cell_link := 12.96
 # tree is built within the skew given here, in ps, and the port delays count from the
 # clock's arrival at a register of the layout (LAYOUT_PORTS_FOLLOW_TREE, see layout.sdc),
 # as the top's tree is balanced to each block's insertion delay.
-LAYOUT_TREE_BLOCKS := kt_egress_sched kt_bm_egress kt_bm_meta_ram kt_bm_cell_ram \
-	kt_bm_cell_bank kt_bm_cell_link
+LAYOUT_TREE_BLOCKS := kt_egress_sched kt_classifier kt_bm_egress kt_bm_meta_ram \
+	kt_bm_cell_ram kt_bm_cell_bank kt_bm_cell_link
 $(foreach unit,$(LAYOUT_TREE_BLOCKS),$(eval LAYOUT_TREE_SKEW_$(unit) := 100))
 $(foreach unit,$(LAYOUT_TREE_BLOCKS),$(eval LAYOUT_PORTS_FOLLOW_TREE_$(unit) := 1))
 
