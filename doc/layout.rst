@@ -2,8 +2,8 @@ Layout
 ======
 
 The switch is laid out unit by unit for the ASAP7 PDK by ``make pnr`` (outside CI). The
-whole design has about 1,041,000 cells, far more than the 40,000 cells that one layout of
-the stock flow takes in reasonable time, so every unit is placed and routed on its own.
+whole design has more than 1.5 million cells, far more than one layout of the stock flow
+takes in reasonable time, so every unit is placed and routed on its own.
 A per-port unit (``kt_rx_mm``, ``kt_tx_mm``, ``kt_port_ctl``) is laid out once, with both
 its clocks, and stands for all six of its instances. The database and the buffer manager
 are too large even alone, and are laid out block by block.
@@ -22,7 +22,7 @@ Each layout runs four steps, each of which is also a make target of its own:
 
 ``make pnr-<layout>`` prints ``RESULT PASS`` or ``RESULT FAIL`` for the layout, and
 ``make pnr`` runs them all. The tool commands and versions are in ``tools/README.rst``.
-Every output goes to ``$(BUILD)/pnr/<layout>/``. We ran at most two layouts at a time.
+Every output goes to ``$(BUILD)/pnr/<layout>/``.
 
 Every layout takes the same config and constraints. What differs between layouts is given
 in ``syn/layout/units.mk`` as make variables of the layout, each with its reason:
@@ -123,22 +123,16 @@ is not reset but is read only after a free grant has loaded it. No run from rese
 past the last context, and with such reads taken as any value the rest was proved in
 25 s.
 
-The egress block is treated the same way, after two attempts that did not decide. From
-its reset on the whole netlist, with every unknown value to be matched, the check ended
-after 2,816 s without an answer (exit 2). The checker found no relation between the
-registers and named unknown values of the reference as a likely cause. With its queues,
-stream readers, bank arbiter and reference counts proved apart (``make BUILD=build/apart
-pnr-kt_bm_egress``, commit 5539257, whose layout met both corners again with 272 ps of
-setup and at least 21 ps of hold slack), the arbiter and the reference counts passed, the
-checker refused the queues and the readers, because their outputs that the rest of the
-block does not read (``deq_desc``, bits of ``request_cell``) lose their drivers inside the
-kept modules, and the rest ended after 516 s without an answer. The block reads its 56
-queues at queue numbers from the scheduler's pick and the enqueue engine's append, which
-are 8 times a port of at most the CPU port plus a class, so a number past the last queue
-would name a port above the CPU port, as in the classifier. It reads its 13 streams at
-indices taken from one-hot vectors of the streams, or at the arbiter's grant register,
+The egress block is treated the same way. From its reset, with every unknown value to be
+matched, the check of the whole netlist did not decide within its hour, and with its
+queues and stream readers proved apart the checker refused the kept modules, whose unread
+outputs (``deq_desc``, bits of ``request_cell``) lose their drivers. The block reads its
+56 queues at queue numbers from the scheduler's pick and the enqueue engine's append,
+which are 8 times a port of at most the CPU port plus a class, so a number past the last
+queue would name a port above the CPU port, as in the classifier. It reads its 13 streams
+at indices taken from one-hot vectors of the streams, or at the arbiter's grant register,
 which loads such an index before its grant is used. With reads past the end of these
-arrays taken as any value, the whole block is proved on the layout of commit b31f594.
+arrays taken as any value, the whole block is proved.
 
 Constraints
 -----------
@@ -240,14 +234,13 @@ meet the time unit on the core clock and take the budget of the table above.
 Clock trees of blocks with macros
 ---------------------------------
 
-In the layouts with many macros (the scheduler, the egress block, the cell and meta RAMs)
-the stock tree reached the registers 200 to 530 ps late. A port's minimum delay of 40 ps
-counts from the ideal clock, so every input path then needed 200 to 500 ps of hold
+In the layouts of the scheduler, the egress block and the cell and meta RAMs the stock tree
+reached the registers 200 to 530 ps late. A port's minimum delay of 40 ps counts from the ideal clock, so every input path then needed 200 to 500 ps of hold
 buffers, and tens of thousands of them filled the channels in front of the macro pins.
 At the top every block is clocked from one tree, which is balanced to the insertion delay
 of each block, so a neighbour launches and captures at about the time at which the clock
-reaches the registers here. These layouts (``LAYOUT_TREE_BLOCKS`` in ``units.mk``)
-therefore:
+reaches the registers here. These layouts and the classifier's (104 macros), all listed in
+``LAYOUT_TREE_BLOCKS`` of ``units.mk``, therefore:
 
 * build the tree within a skew of 100 ps over all registers and macro clock pins, so that
   the latency of the block is one figure at each corner, and
@@ -264,8 +257,8 @@ fast corner's as the early one, and hold repair at the slow corner then still in
 Macro placement
 ---------------
 
-The macros of the allocator, the egress block, the scheduler, the cell RAM and its parts
-and the meta RAM are placed by ``syn/layout/macros.tcl``. Every RAM macro has all of its
+The macros of the classifier, the allocator, the egress block, the scheduler, the cell RAM
+and its parts and the meta RAM are placed by ``syn/layout/macros.tcl``. Every RAM macro has all of its
 signal pins on one edge, on M4, and blocks M1 to M4 only. The script stands the macros in
 columns of ``LAYOUT_MACRO_COLUMN`` um (``core`` for the core's height less 10 um at each
 end), each with its pins facing a channel of its own that the back of the column before
@@ -310,7 +303,7 @@ Layouts of the release
      - 6 instances
    * - ``kt_classifier``
      - ``kt_classifier``
-     - 6 ports
+     - 6 ports, 1,024 streams
      - 1 instance
    * - ``kt_egress_sched``
      - ``kt_egress_sched``
@@ -376,970 +369,329 @@ out.
 Results
 -------
 
-Each layout was run by its own make target on the commit named in its table. A layout
-that misses is listed with the path that misses. The fixes belong in the RTL, and no
-clock or budget was relaxed for them.
+Every layout of ``syn/layout/units.mk`` was run on the RTL of commit f22b80d with
+``nice -n 5 make PNR_COMMIT=f22b80d PNR_THREADS=3 pnr-<layout>``, up to four at a time on
+8 cores, with the layout settings of commit 3133b30, which gives the classifier its macros
+and changes no other layout. 23 of the 24 layouts are routed with no DRC violation, meet
+setup and hold at both corners on every clock and are proved equal to their RTL. The whole
+cell RAM misses. The table gives the worst setup slack at the slow corner and the worst
+hold slack at the fast corner over every clock of a layout; ``check_layout.py`` also
+requires the other two figures to be met. The tables below are printed by
+``syn/layout/results_table.py`` from the figures of the layouts.
 
-The layouts that missed, the allocator and three layouts that met were run again with the
-shared config and constraints, ``make BUILD=build PNR_THREADS=4 pnr-<layout>``, at most
-two at a time on a machine shared with other jobs (load average 25 to 35 on 8 cores).
-The RTL of these runs is that of commit 037cbe5. The transmit MAC Merge (two clocks and
-the crossing bounds), the time unit and the host (both with ports of the switch) gave the
-same figures as their layouts of their own configs and constraints, to the cell and the
-ps, which shows that the shared files constrain them as before. The allocator, rerun for
-its proof, meets again with its macros placed by the shared script. The other layouts
-that met were not rerun. For them, the commits that ``git log <commit>..HEAD`` finds over
-their file lists touch only other blocks of that list, new definitions in the package and
-new signals of the scheduler and MAC Merge interfaces, none of which the unit uses or
-takes in its modports, and the shared constraints give their ports the groups and budgets
-of their former ones.
-
-The layouts below were run again on commit b31f594 with ``nice -n 10 make PNR_THREADS=3
-pnr-<layout>``, two at a time, at a load average of about 3 on 8 cores. Each took one to
-three minutes from synthesis to the end of the equivalence check, meets both corners and
-has its routed netlist proved.
-
-* The receive MAC Merge, with its read register, meets every crossing bound. Its FIFO
-  storage now ends at the read register (``head_word_q``) and keeps 2,441 ps.
-* The transmit MAC Merge, with the decoded job flags of its controller, meets every
-  crossing bound. It holds the realigner, and hold repair put 9,461 buffers into it. Its
-  mark bound keeps 118 ps at the slow corner, on the path from ``time_bus_mark`` through
-  the compare and the adders of the local time to ``distance_error_q``. A run with the
-  FIFO storage held to 2,000 ps instead of one read period (commit f5f8fdb) placed the
-  unit differently and missed that bound by 29.7 ps, from ``time_bus_mark[62]`` to
-  ``second_q[0]``, so the margin is small.
-* The buffer manager's egress block, with a next pointer per level of its read arbiter and
-  their registered reset, keeps 205 ps of setup slack at the slow corner, from a reader's
-  ``held_count_q`` through the read arbiter to the output ``rd_bank_next``.
-* The buffer manager's register block, with its registered reset, keeps 791 ps, from
-  ``drop_pulse`` into the drop increments.
-
-The latch of each unit's clock gate (``kt_clock_gate``) opens when the clock falls, and
-``mm_clock_on`` reaches it after the input budget of half the period, so the latch borrows
-from its open phase and the timer shows zero slack at its input. The path through the
-latch to the gate carries the borrowed time and keeps 1,002 ps in the transmit MAC Merge at
-the slow corner. The report gives both figures apart from those of the other endpoints.
-
-.. list-table:: Summary
+.. list-table:: Layouts, slack in ps
    :header-rows: 1
 
    * - Layout
      - Commit
-     - Routing and timing
+     - Cells
+     - Macros
+     - Utilization (%)
+     - Setup, slow corner
+     - Hold, fast corner
+     - Routed without DRC
      - Equivalence
+     - Minutes
    * - ``kt_rx_mm``
-     - b31f594
-     - met
-     - proved
-   * - ``kt_tx_mm``
-     - b31f594
-     - met
-     - proved
-   * - ``kt_port_ctl``
-     - 444a950
-     - met
-     - proved
-   * - ``kt_classifier``
-     - e669f7e
-     - met
-     - proved
-   * - ``kt_egress_sched``
-     - 14b8c0d
-     - met
-     - proved
-   * - ``kt_host``
-     - 96b1aac
-     - met
-     - proved
-   * - ``kt_time``
-     - 96b1aac
-     - met
-     - proved
-   * - ``kt_rx_mm_runt_filter``
-     - 67a10b4
-     - met
-     - proved
-   * - ``kt_fdb_engine``
-     - cbf5b1e
-     - met
-     - proved
-   * - ``kt_fdb_learn_queue``
-     - 4e767e9
-     - met
-     - proved
-   * - ``kt_fdb_host``
-     - b425edb
-     - met
-     - proved
-   * - ``kt_fdb_regs``
-     - da427ac
-     - met
-     - proved
-   * - ``kt_fdb_way``
-     - 219294b
-     - met
-     - proved
-   * - ``kt_fdb_stages``
-     - e582b31
-     - met
-     - proved
-   * - ``kt_bm_writer``
-     - 214075a
-     - met
-     - proved
-   * - ``kt_bm_alloc``
-     - 484546c
-     - met
-     - proved, its free list banks apart
-   * - ``kt_bm_cell_ram``
-     - 5cdc761
-     - misses: after two attempts 108 router DRC violations and unrouted nets (whole, bank by bank), setup 316 ps and hold 20 ps after global routing
-     - not run
-   * - ``kt_bm_cell_bank``
-     - 5cdc761
-     - met
-     - proved
-   * - ``kt_bm_cell_link``
-     - 5cdc761
-     - met
-     - proved
-   * - ``kt_bm_admit``
-     - ea9027c
-     - met
-     - proved
-   * - ``kt_bm_enqueue``
-     - 567b6c8
-     - met
-     - proved
-   * - ``kt_bm_egress``
-     - b31f594
-     - met
-     - proved, reads past an array's end taken as any value
-   * - ``kt_bm_regs``
-     - b31f594
-     - met
-     - proved
-   * - ``kt_bm_meta_ram``
-     - 289be2a
-     - met
-     - proved
-
-Most layouts that miss setup do so on a path that runs straight from an input to an
-output of the block. Under the equal split of an internal port such a path has no time
-(see Constraints), so it needs a register in the RTL. The allocator and the cell RAM
-first missed on outputs that left the block without a register, ``free_grant[2]`` at
--388 ps from the inputs of the free arbiter and ``rd_data[177]`` at -159 ps from the read
-clock of a data macro, both after global routing. The allocator now registers
-``free_grant`` and the read bank that it steers by, and the cell RAM registers ``rd_data``
-and ``rd_next``, which gives the egress half one more cycle of read latency
-(``doc/bm.rst``, ``doc/bm_egress.rst``).
-
-The scheduler and the egress block missed in their earlier layouts for their clock trees.
-The trees reached the registers 199 to 530 ps late, and hold repair put in 16,000 to
-54,000 buffers against inputs with a minimum delay of 40 ps from the ideal clock. In the
-egress block (two attempts on the release-2 RTL, 36 % on a core of 234 um) these crowded
-the channels in front of the macro pins, where the router left 2,977 violations with 518
-shorts. In the scheduler (one attempt, 24 macros placed by the flow) it left 1,608, most
-at the pins of macro groups. With the tree within 100 ps and the ports timed from the
-tree (see Clock trees of blocks with macros), both now meet. The egress block's tree
-reaches its registers 258 to 335 ps late, and hold repair puts in 664 buffers, all of
-them after global routing. The scheduler's reached them 253 to 328 ps late, and 281 hold
-buffers were put in. The scheduler's macros now stand in four columns from the shared
-script. A first run of the egress block, stopped after its tree, held the skew to 87 ps
-against the 309 ps of its earlier layouts, but with its ports still timed from the ideal
-clock it needed 13,728 hold buffers.
-
-The meta RAM meets in its first layout on the shared files. Its 32 macros stand in eight
-columns of four with 12.96 um channels as before, but every pin edge now lies at the
-phase of the supply stripes, and its ports follow a tree that reaches the registers 189
-to 212 ps late. Its earlier layouts, with pin edges at any phase of the stripes, left
-2,484 violations.
-
-The cell RAM was laid out in two ways. Its parts meet and are proved: one data bank of
-eight 256 by 256 macros (``kt_bm_cell_bank``), in two columns of the four macros that
-share a half of the write data, each facing a channel of 40.3 um sized for its 1,294
-nets, and the link RAM (``kt_bm_cell_link``). The whole cell RAM, with its 32 data macros
-bank by bank in the same columns and the link RAM in a ninth column, on a core of 685 by
-412 um at 33 %, still misses. Global routing now finishes with no edge short of tracks,
-where the earlier layouts ran out of tracks in a bank's channel (6,330 nets across 5,188
-tracks), and after it setup met by 316 ps and hold by 20 ps with 44 hold buffers. The tree
-reached the registers 493 to 574 ps late. Detailed routing stopped after its first
-pass with 108 violations at macro pins, cuts and supply wires (30 end-of-line keep-outs,
-30 dead ends, 18 shorts), which the router no longer moves, and left nets unrouted, so
-the layout has no timing after routing. The next step is a layout of the whole cell RAM
-that places the bank's layout four times as a hard block, which our flow does not do yet.
-
-The buffer manager at 16,384 cells and the top level are not laid out, so the release has
-no layout of the whole switch.
-
-The database's engine, host sequencer and register block first missed on paths from an
-input to an output (-620, -202 and -185 ps at the slow corner). Registers in the RTL
-removed every such path from the database's blocks (``doc/fdb.rst``). The engine now
-keeps its own copy of pipeline stage 4 and holds the CAM, and it registers its decision
-for the host sequencer and its pops of the learn queue and of the host sequencer. The
-host sequencer registers ``finished``, and the register block registers the command and
-the counter increments in front of its 48-bit adders. The database's layouts were run
-with ``BUILD=build/fdb``, and those of the runt filter and the buffer manager's meta RAM
-with ``BUILD=build/relayout``. The time unit keeps the clock's seconds in halves of 24
-bits (``doc/time.rst``), and its worst setup path at the slow corner runs from ``u_ns_q``
-to ``pps_left_q`` of the clock, through the output stage's wrap and the seconds compare.
-The transmit MAC Merge keeps the least setup slack of the layouts that met, 52 ps at the
-slow corner from ``core_rst_n`` to ``two_step_missed``, a path from an input of the switch
-to a unit port that has 559 ps between the two budgets.
-
-.. list-table:: Receive MAC Merge, one port (``make pnr-kt_rx_mm``, commit b31f594)
-   :header-rows: 1
-
-   * - Figure
-     - Value
-   * - Cells
+     - f22b80d
      - 26,049
-   * - Macros
      - 0
-   * - Area (um2)
-     - 3,671
-   * - Utilization (%)
      - 42.0
-   * - Worst setup slack, ``core_clk``, slow corner (ps)
-     - 184
-   * - Worst hold slack, ``core_clk``, slow corner (ps)
-     - 50
-   * - Worst setup slack, ``core_clk``, fast corner (ps)
-     - 357
-   * - Worst hold slack, ``core_clk``, fast corner (ps)
+     - 183
      - 18
-   * - Worst setup slack, ``xgmii_rx_clk``, slow corner (ps)
-     - 2,201
-   * - Worst hold slack, ``xgmii_rx_clk``, slow corner (ps)
-     - 52
-   * - Worst setup slack, ``xgmii_rx_clk``, fast corner (ps)
-     - 3,880
-   * - Worst hold slack, ``xgmii_rx_clk``, fast corner (ps)
-     - 18
-   * - Setup slack at the clock gate's latch, slow / fast corner (ps)
-     - 0 / 0, time borrowed
-   * - Setup slack through the latch to the gate, slow / fast corner (ps)
-     - 1,058 / 1,182
-   * - Gray pointer bound slack, slow / fast corner (ps)
-     - 1,830 / 1,923
-   * - FIFO storage bound slack, slow / fast corner (ps)
-     - 2,441 / 2,620
-   * - ``mark`` and ``mark_steps`` bound slack, slow / fast corner (ps)
-     - 183 / 1,122
-   * - ``steps`` bound slack, slow / fast corner (ps)
-     - 1,933 / 1,968
-   * - Hold buffers
-     - 506
-   * - Router DRC violations
-     - 0
-   * - Unrouted nets
-     - 0
-   * - Equivalence of the routed netlist
-     - proved (exit 0)
-   * - Run time of placement and routing (min)
+     - yes
+     - proved
      - 1
-
-.. list-table:: Transmit MAC Merge, one port (``make pnr-kt_tx_mm``, commit b31f594)
-   :header-rows: 1
-
-   * - Figure
-     - Value
-   * - Cells
+   * - ``kt_tx_mm``
+     - f22b80d
      - 50,201
-   * - Macros
      - 0
-   * - Area (um2)
-     - 6,542
-   * - Utilization (%)
      - 47.8
-   * - Worst setup slack, ``core_clk``, slow corner (ps)
      - 52
-   * - Worst hold slack, ``core_clk``, slow corner (ps)
-     - 48
-   * - Worst setup slack, ``core_clk``, fast corner (ps)
-     - 295
-   * - Worst hold slack, ``core_clk``, fast corner (ps)
-     - 19
-   * - Worst setup slack, ``xgmii_tx_clk``, slow corner (ps)
-     - 2,049
-   * - Worst hold slack, ``xgmii_tx_clk``, slow corner (ps)
-     - 24
-   * - Worst setup slack, ``xgmii_tx_clk``, fast corner (ps)
-     - 3,600
-   * - Worst hold slack, ``xgmii_tx_clk``, fast corner (ps)
      - 17
-   * - Setup slack at the clock gate's latch, slow / fast corner (ps)
-     - 0 / 0, time borrowed
-   * - Setup slack through the latch to the gate, slow / fast corner (ps)
-     - 1,002 / 1,158
-   * - Gray pointer bound slack, slow / fast corner (ps)
-     - 1,782 / 1,901
-   * - FIFO storage bound slack, slow / fast corner (ps)
-     - 2,471 / 2,637
-   * - ``mark`` and ``mark_steps`` bound slack, slow / fast corner (ps)
-     - 118 / 1,090
-   * - ``steps`` bound slack, slow / fast corner (ps)
-     - 1,933 / 1,969
-   * - Hold buffers
-     - 9,461
-   * - Router DRC violations
-     - 0
-   * - Unrouted nets
-     - 0
-   * - Equivalence of the routed netlist
-     - proved (exit 0)
-   * - Run time of placement and routing (min)
+     - yes
+     - proved
      - 1
-
-.. list-table:: Port control, one port (``make pnr-kt_port_ctl``, commit 444a950)
-   :header-rows: 1
-
-   * - Figure
-     - Value
-   * - Cells
-     - 8,812
-   * - Macros
+   * - ``kt_port_ctl``
+     - f22b80d
+     - 8,684
      - 0
-   * - Area (um2)
-     - 1,128
-   * - Utilization (%)
-     - 42.3
-   * - Worst setup slack, ``core_clk``, slow corner (ps)
-     - 758
-   * - Worst hold slack, ``core_clk``, slow corner (ps)
-     - 44
-   * - Worst setup slack, ``core_clk``, fast corner (ps)
-     - 1,154
-   * - Worst hold slack, ``core_clk``, fast corner (ps)
-     - 21
-   * - Router DRC violations
-     - 0
-   * - Unrouted nets
-     - 0
-   * - Equivalence of the routed netlist
-     - proved (exit 0)
-   * - Run time of placement and routing (min)
-     - 2
-
-.. list-table:: Classifier (``make pnr-kt_classifier``, commit e669f7e)
-   :header-rows: 1
-
-   * - Figure
-     - Value
-   * - Cells
-     - 42,985
-   * - Macros
-     - 0
-   * - Area (um2)
-     - 5,765
-   * - Utilization (%)
-     - 47.5
-   * - Worst setup slack, ``core_clk``, slow corner (ps)
-     - 503
-   * - Worst hold slack, ``core_clk``, slow corner (ps)
-     - 52
-   * - Worst setup slack, ``core_clk``, fast corner (ps)
-     - 950
-   * - Worst hold slack, ``core_clk``, fast corner (ps)
-     - 17
-   * - Router DRC violations
-     - 0
-   * - Unrouted nets
-     - 0
-   * - Equivalence of the routed netlist
-     - proved (exit 0)
-   * - Run time of placement and routing (min)
-     - 2
-
-.. list-table:: Egress scheduler, 6 ports (``make pnr-kt_egress_sched``, commit 14b8c0d)
-   :header-rows: 1
-
-   * - Figure
-     - Value
-   * - Cells
-     - 202,338
-   * - Macros
-     - 24
-   * - Area (um2)
-     - 33,147
-   * - Utilization (%)
-     - 41.5
-   * - Worst setup slack, ``core_clk``, slow corner (ps)
-     - 534
-   * - Worst hold slack, ``core_clk``, slow corner (ps)
-     - 42
-   * - Worst setup slack, ``core_clk``, fast corner (ps)
-     - 944
-   * - Worst hold slack, ``core_clk``, fast corner (ps)
-     - 13
-   * - Clock tree latency, slow corner (ps)
-     - 253 to 328
-   * - Hold buffers
-     - 281
-   * - Router DRC violations
-     - 0
-   * - Unrouted nets
-     - 0
-   * - Equivalence of the routed netlist
-     - proved (exit 0)
-   * - Run time of placement and routing (min)
-     - 26
-
-.. list-table:: Host interface (``make pnr-kt_host``, commit 96b1aac)
-   :header-rows: 1
-
-   * - Figure
-     - Value
-   * - Cells
-     - 24,765
-   * - Macros
-     - 0
-   * - Area (um2)
-     - 3,194
-   * - Utilization (%)
-     - 48.3
-   * - Worst setup slack, ``core_clk``, slow corner (ps)
-     - 255
-   * - Worst hold slack, ``core_clk``, slow corner (ps)
-     - 45
-   * - Worst setup slack, ``core_clk``, fast corner (ps)
-     - 397
-   * - Worst hold slack, ``core_clk``, fast corner (ps)
-     - 16
-   * - Router DRC violations
-     - 0
-   * - Unrouted nets
-     - 0
-   * - Equivalence of the routed netlist
-     - proved (exit 0)
-   * - Run time of placement and routing (min)
-     - 1
-
-.. list-table:: Time unit, 6 ports (``make pnr-kt_time``, commit 96b1aac)
-   :header-rows: 1
-
-   * - Figure
-     - Value
-   * - Cells
-     - 15,814
-   * - Macros
-     - 0
-   * - Area (um2)
-     - 2,088
-   * - Utilization (%)
-     - 47.1
-   * - Worst setup slack, ``core_clk``, slow corner (ps)
-     - 713
-   * - Worst hold slack, ``core_clk``, slow corner (ps)
-     - 35
-   * - Worst setup slack, ``core_clk``, fast corner (ps)
-     - 1,088
-   * - Worst hold slack, ``core_clk``, fast corner (ps)
-     - 15
-   * - Router DRC violations
-     - 0
-   * - Unrouted nets
-     - 0
-   * - Equivalence of the routed netlist
-     - proved (exit 0)
-   * - Run time of placement and routing (min)
-     - 1
-
-.. list-table:: Runt filter, one context (``make pnr-kt_rx_mm_runt_filter``, commit 67a10b4)
-   :header-rows: 1
-
-   * - Figure
-     - Value
-   * - Cells
-     - 9,590
-   * - Macros
-     - 0
-   * - Area (um2)
-     - 1,351
-   * - Utilization (%)
-     - 43.2
-   * - Worst setup slack, ``core_clk``, slow corner (ps)
-     - 551
-   * - Worst hold slack, ``core_clk``, slow corner (ps)
-     - 50
-   * - Worst setup slack, ``core_clk``, fast corner (ps)
-     - 984
-   * - Worst hold slack, ``core_clk``, fast corner (ps)
-     - 21
-   * - Router DRC violations
-     - 0
-   * - Unrouted nets
-     - 0
-   * - Equivalence of the routed netlist
-     - proved (exit 0)
-   * - Run time of placement and routing (min)
-     - 1
-
-.. list-table:: Database engine (``make pnr-kt_fdb_engine``, commit cbf5b1e)
-   :header-rows: 1
-
-   * - Figure
-     - Value
-   * - Cells
-     - 28,009
-   * - Macros
-     - 0
-   * - Area (um2)
-     - 3,495
-   * - Utilization (%)
-     - 36.5
-   * - Worst setup slack, ``core_clk``, slow corner (ps)
-     - 613
-   * - Worst hold slack, ``core_clk``, slow corner (ps)
-     - 61
-   * - Worst setup slack, ``core_clk``, fast corner (ps)
-     - 977
-   * - Worst hold slack, ``core_clk``, fast corner (ps)
-     - 18
-   * - Router DRC violations
-     - 0
-   * - Unrouted nets
-     - 0
-   * - Equivalence of the routed netlist
-     - proved (exit 0)
-   * - Run time of placement and routing (min)
-     - 2
-
-.. list-table:: Database learn queue (``make pnr-kt_fdb_learn_queue``, commit 4e767e9)
-   :header-rows: 1
-
-   * - Figure
-     - Value
-   * - Cells
-     - 2,516
-   * - Macros
-     - 0
-   * - Area (um2)
-     - 346
-   * - Utilization (%)
-     - 44.4
-   * - Worst setup slack, ``core_clk``, slow corner (ps)
-     - 683
-   * - Worst hold slack, ``core_clk``, slow corner (ps)
-     - 22
-   * - Worst setup slack, ``core_clk``, fast corner (ps)
-     - 1,026
-   * - Worst hold slack, ``core_clk``, fast corner (ps)
-     - 16
-   * - Router DRC violations
-     - 0
-   * - Unrouted nets
-     - 0
-   * - Equivalence of the routed netlist
-     - proved (exit 0)
-   * - Run time of placement and routing (min)
-     - 1
-
-.. list-table:: Database host commands (``make pnr-kt_fdb_host``, commit b425edb)
-   :header-rows: 1
-
-   * - Figure
-     - Value
-   * - Cells
-     - 1,547
-   * - Macros
-     - 0
-   * - Area (um2)
-     - 172
-   * - Utilization (%)
-     - 58.5
-   * - Worst setup slack, ``core_clk``, slow corner (ps)
-     - 817
-   * - Worst hold slack, ``core_clk``, slow corner (ps)
-     - 18
-   * - Worst setup slack, ``core_clk``, fast corner (ps)
-     - 1,104
-   * - Worst hold slack, ``core_clk``, fast corner (ps)
-     - 17
-   * - Router DRC violations
-     - 0
-   * - Unrouted nets
-     - 0
-   * - Equivalence of the routed netlist
-     - proved (exit 0)
-   * - Run time of placement and routing (min)
-     - 3
-
-.. list-table:: Database registers (``make pnr-kt_fdb_regs``, commit da427ac)
-   :header-rows: 1
-
-   * - Figure
-     - Value
-   * - Cells
-     - 2,514
-   * - Macros
-     - 0
-   * - Area (um2)
-     - 301
-   * - Utilization (%)
-     - 46.4
-   * - Worst setup slack, ``core_clk``, slow corner (ps)
-     - 790
-   * - Worst hold slack, ``core_clk``, slow corner (ps)
-     - 17
-   * - Worst setup slack, ``core_clk``, fast corner (ps)
-     - 1,093
-   * - Worst hold slack, ``core_clk``, fast corner (ps)
-     - 15
-   * - Router DRC violations
-     - 0
-   * - Unrouted nets
-     - 0
-   * - Equivalence of the routed netlist
-     - proved (exit 0)
-   * - Run time of placement and routing (min)
-     - 1
-
-.. list-table:: Database way, one of four (``make pnr-kt_fdb_way``, commit 219294b)
-   :header-rows: 1
-
-   * - Figure
-     - Value
-   * - Cells
-     - 24,247
-   * - Macros
-     - 4
-   * - Area (um2)
-     - 16,814
-   * - Utilization (%)
-     - 41.9
-   * - Worst setup slack, ``core_clk``, slow corner (ps)
-     - 427
-   * - Worst hold slack, ``core_clk``, slow corner (ps)
-     - 71
-   * - Worst setup slack, ``core_clk``, fast corner (ps)
-     - 923
-   * - Worst hold slack, ``core_clk``, fast corner (ps)
-     - 33
-   * - Router DRC violations
-     - 0
-   * - Unrouted nets
-     - 0
-   * - Equivalence of the routed netlist
-     - proved (exit 0)
-   * - Run time of placement and routing (min)
-     - 5
-
-.. list-table:: Database pipeline stages (``make pnr-kt_fdb_stages``, commit e582b31)
-   :header-rows: 1
-
-   * - Figure
-     - Value
-   * - Cells
-     - 8,142
-   * - Macros
-     - 0
-   * - Area (um2)
-     - 902
-   * - Utilization (%)
-     - 14.2
-   * - Worst setup slack, ``core_clk``, slow corner (ps)
-     - 958
-   * - Worst hold slack, ``core_clk``, slow corner (ps)
-     - 30
-   * - Worst setup slack, ``core_clk``, fast corner (ps)
-     - 1,155
-   * - Worst hold slack, ``core_clk``, fast corner (ps)
-     - 17
-   * - Router DRC violations
-     - 0
-   * - Unrouted nets
-     - 0
-   * - Equivalence of the routed netlist
-     - proved (exit 0)
-   * - Run time of placement and routing (min)
-     - 2
-
-.. list-table:: Buffer manager cell writer, one context (``make pnr-kt_bm_writer``, commit 214075a)
-   :header-rows: 1
-
-   * - Figure
-     - Value
-   * - Cells
-     - 16,815
-   * - Macros
-     - 0
-   * - Area (um2)
-     - 2,286
-   * - Utilization (%)
-     - 43.5
-   * - Worst setup slack, ``core_clk``, slow corner (ps)
-     - 407
-   * - Worst hold slack, ``core_clk``, slow corner (ps)
-     - 43
-   * - Worst setup slack, ``core_clk``, fast corner (ps)
-     - 894
-   * - Worst hold slack, ``core_clk``, fast corner (ps)
-     - 22
-   * - Router DRC violations
-     - 0
-   * - Unrouted nets
-     - 0
-   * - Equivalence of the routed netlist
-     - proved (exit 0)
-   * - Run time of placement and routing (min)
-     - 5
-
-.. list-table:: Buffer manager allocator (``make pnr-kt_bm_alloc``, commit 484546c)
-   :header-rows: 1
-
-   * - Figure
-     - Value
-   * - Cells
-     - 19,783
-   * - Macros
-     - 8
-   * - Area (um2)
-     - 4,261
-   * - Utilization (%)
-     - 32.0
-   * - Worst setup slack, ``core_clk``, slow corner (ps)
-     - 438
-   * - Worst hold slack, ``core_clk``, slow corner (ps)
-     - 72
-   * - Worst setup slack, ``core_clk``, fast corner (ps)
-     - 931
-   * - Worst hold slack, ``core_clk``, fast corner (ps)
-     - 8
-   * - Router DRC violations
-     - 0
-   * - Unrouted nets
-     - 0
-   * - Equivalence of the routed netlist
-     - proved (exit 0 for each bank copy and for the rest)
-   * - Run time of placement and routing (min)
-     - 4
-
-.. list-table:: Buffer manager egress block (``make pnr-kt_bm_egress``, commit b31f594)
-   :header-rows: 1
-
-   * - Figure
-     - Value
-   * - Cells
-     - 53,696
-   * - Macros
-     - 50
-   * - Area (um2)
-     - 20,600
-   * - Utilization (%)
-     - 37.6
-   * - Worst setup slack, ``core_clk``, slow corner (ps)
-     - 205
-   * - Worst hold slack, ``core_clk``, slow corner (ps)
-     - 17
-   * - Worst setup slack, ``core_clk``, fast corner (ps)
-     - 797
-   * - Worst hold slack, ``core_clk``, fast corner (ps)
-     - 16
-   * - Clock tree latency, slow corner (ps)
-     - 258 to 335
-   * - Hold buffers
-     - 664
-   * - Router DRC violations
-     - 0
-   * - Unrouted nets
-     - 0
-   * - Equivalence of the routed netlist
-     - proved (exit 0), reads past an array's end taken as any value
-   * - Run time of placement and routing (min)
-     - 2
-
-.. list-table:: Buffer manager admission (``make pnr-kt_bm_admit``, commit ea9027c)
-   :header-rows: 1
-
-   * - Figure
-     - Value
-   * - Cells
-     - 9,733
-   * - Macros
-     - 0
-   * - Area (um2)
-     - 1,181
-   * - Utilization (%)
-     - 47.8
-   * - Worst setup slack, ``core_clk``, slow corner (ps)
-     - 302
-   * - Worst hold slack, ``core_clk``, slow corner (ps)
-     - 35
-   * - Worst setup slack, ``core_clk``, fast corner (ps)
-     - 854
-   * - Worst hold slack, ``core_clk``, fast corner (ps)
-     - 12
-   * - Router DRC violations
-     - 0
-   * - Unrouted nets
-     - 0
-   * - Equivalence of the routed netlist
-     - proved (exit 0)
-   * - Run time of placement and routing (min)
-     - 2
-
-.. list-table:: Buffer manager enqueue engine (``make pnr-kt_bm_enqueue``, commit 567b6c8)
-   :header-rows: 1
-
-   * - Figure
-     - Value
-   * - Cells
-     - 27,058
-   * - Macros
-     - 0
-   * - Area (um2)
-     - 3,576
-   * - Utilization (%)
-     - 46.4
-   * - Worst setup slack, ``core_clk``, slow corner (ps)
-     - 803
-   * - Worst hold slack, ``core_clk``, slow corner (ps)
-     - 53
-   * - Worst setup slack, ``core_clk``, fast corner (ps)
-     - 1,111
-   * - Worst hold slack, ``core_clk``, fast corner (ps)
-     - 19
-   * - Router DRC violations
-     - 0
-   * - Unrouted nets
-     - 0
-   * - Equivalence of the routed netlist
-     - proved (exit 0)
-   * - Run time of placement and routing (min)
-     - 2
-
-.. list-table:: Buffer manager registers, 4 ports (``make pnr-kt_bm_regs``, commit b31f594)
-   :header-rows: 1
-
-   * - Figure
-     - Value
-   * - Cells
-     - 41,982
-   * - Macros
-     - 0
-   * - Area (um2)
-     - 5,240
-   * - Utilization (%)
-     - 42.5
-   * - Worst setup slack, ``core_clk``, slow corner (ps)
-     - 791
-   * - Worst hold slack, ``core_clk``, slow corner (ps)
-     - 68
-   * - Worst setup slack, ``core_clk``, fast corner (ps)
-     - 1,118
-   * - Worst hold slack, ``core_clk``, fast corner (ps)
-     - 25
-   * - Router DRC violations
-     - 0
-   * - Unrouted nets
-     - 0
-   * - Equivalence of the routed netlist
-     - proved (exit 0)
-   * - Run time of placement and routing (min)
-     - 1
-
-.. list-table:: Buffer manager meta RAM (``make pnr-kt_bm_meta_ram``, commit 289be2a)
-   :header-rows: 1
-
-   * - Figure
-     - Value
-   * - Cells
-     - 4,603
-   * - Macros
-     - 32
-   * - Area (um2)
-     - 9,412
-   * - Utilization (%)
-     - 25.7
-   * - Worst setup slack, ``core_clk``, slow corner (ps)
-     - 610
-   * - Worst hold slack, ``core_clk``, slow corner (ps)
-     - 49
-   * - Worst setup slack, ``core_clk``, fast corner (ps)
+     - 42.6
      - 922
-   * - Worst hold slack, ``core_clk``, fast corner (ps)
-     - 15
-   * - Clock tree latency, slow corner (ps)
-     - 189 to 212
-   * - Hold buffers
-     - 253
-   * - Router DRC violations
+     - 17
+     - yes
+     - proved
      - 0
-   * - Unrouted nets
-     - 0
-   * - Equivalence of the routed netlist
-     - proved (exit 0)
-   * - Run time of placement and routing (min)
-     - 2
-
-.. list-table:: Buffer manager cell RAM, one data bank of four (``make pnr-kt_bm_cell_bank``, commit 5cdc761)
-   :header-rows: 1
-
-   * - Figure
-     - Value
-   * - Cells
-     - 3,021
-   * - Macros
-     - 8
-   * - Area (um2)
-     - 22,674
-   * - Utilization (%)
-     - 30.3
-   * - Worst setup slack, ``core_clk``, slow corner (ps)
-     - 767
-   * - Worst hold slack, ``core_clk``, slow corner (ps)
-     - 31
-   * - Worst setup slack, ``core_clk``, fast corner (ps)
-     - 960
-   * - Worst hold slack, ``core_clk``, fast corner (ps)
-     - 11
-   * - Clock tree latency, slow corner (ps)
-     - 191 to 210
-   * - Hold buffers
+   * - ``kt_classifier``
+     - f22b80d
+     - 137,953
+     - 104
+     - 37.1
+     - 441
+     - 12
+     - yes
+     - proved
+     - 5
+   * - ``kt_egress_sched``
+     - f22b80d
+     - 265,454
      - 28
-   * - Router DRC violations
+     - 41.4
+     - 408
+     - 13
+     - yes
+     - proved
+     - 6
+   * - ``kt_host``
+     - f22b80d
+     - 25,464
      - 0
-   * - Unrouted nets
+     - 48.7
+     - 320
+     - 16
+     - yes
+     - proved
      - 0
-   * - Equivalence of the routed netlist
-     - proved (exit 0)
-   * - Run time of placement and routing (min)
+   * - ``kt_time``
+     - f22b80d
+     - 16,910
+     - 0
+     - 47.1
+     - 662
+     - 14
+     - yes
+     - proved
+     - 0
+   * - ``kt_rx_mm_runt_filter``
+     - f22b80d
+     - 9,590
+     - 0
+     - 43.2
+     - 551
+     - 21
+     - yes
+     - proved
+     - 0
+   * - ``kt_fdb_engine``
+     - f22b80d
+     - 28,009
+     - 0
+     - 36.5
+     - 613
+     - 18
+     - yes
+     - proved
+     - 0
+   * - ``kt_fdb_learn_queue``
+     - f22b80d
+     - 2,516
+     - 0
+     - 44.4
+     - 683
+     - 16
+     - yes
+     - proved
+     - 0
+   * - ``kt_fdb_host``
+     - f22b80d
+     - 1,547
+     - 0
+     - 58.5
+     - 817
+     - 17
+     - yes
+     - proved
+     - 0
+   * - ``kt_fdb_regs``
+     - f22b80d
+     - 2,514
+     - 0
+     - 46.4
+     - 790
+     - 14
+     - yes
+     - proved
+     - 0
+   * - ``kt_fdb_way``
+     - f22b80d
+     - 24,247
+     - 4
+     - 41.9
+     - 427
+     - 32
+     - yes
+     - proved
      - 1
+   * - ``kt_fdb_stages``
+     - f22b80d
+     - 8,142
+     - 0
+     - 14.2
+     - 958
+     - 17
+     - yes
+     - proved
+     - 0
+   * - ``kt_bm_writer``
+     - f22b80d
+     - 25,861
+     - 0
+     - 43.0
+     - 500
+     - 26
+     - yes
+     - proved
+     - 0
+   * - ``kt_bm_alloc``
+     - f22b80d
+     - 20,501
+     - 8
+     - 32.1
+     - 388
+     - 11
+     - yes
+     - proved, 2 proofs
+     - 1
+   * - ``kt_bm_cell_ram``
+     - f22b80d
+     - none
+     - none
+     - none
+     - none
+     - none
+     - no, routing did not finish
+     - not run
+     - none
+   * - ``kt_bm_cell_bank``
+     - f22b80d
+     - 3,021
+     - 8
+     - 30.3
+     - 767
+     - 11
+     - yes
+     - proved
+     - 0
+   * - ``kt_bm_cell_link``
+     - f22b80d
+     - 713
+     - 8
+     - 20.3
+     - 722
+     - 37
+     - yes
+     - proved
+     - 0
+   * - ``kt_bm_admit``
+     - f22b80d
+     - 9,758
+     - 0
+     - 47.8
+     - 309
+     - 18
+     - yes
+     - proved
+     - 0
+   * - ``kt_bm_enqueue``
+     - f22b80d
+     - 30,142
+     - 0
+     - 45.7
+     - 832
+     - 20
+     - yes
+     - proved
+     - 0
+   * - ``kt_bm_egress``
+     - f22b80d
+     - 53,696
+     - 50
+     - 37.6
+     - 205
+     - 16
+     - yes
+     - proved
+     - 2
+   * - ``kt_bm_regs``
+     - f22b80d
+     - 41,982
+     - 0
+     - 42.5
+     - 791
+     - 25
+     - yes
+     - proved
+     - 0
+   * - ``kt_bm_meta_ram``
+     - f22b80d
+     - 4,603
+     - 32
+     - 25.7
+     - 610
+     - 15
+     - yes
+     - proved
+     - 0
 
-.. list-table:: Buffer manager cell RAM, link RAM (``make pnr-kt_bm_cell_link``, commit 5cdc761)
+.. list-table:: Crossing bounds and clock gates of the MAC Merge layouts, slack in ps at the slow / fast corner
    :header-rows: 1
 
-   * - Figure
-     - Value
-   * - Cells
-     - 713
-   * - Macros
-     - 8
-   * - Area (um2)
-     - 2,318
-   * - Utilization (%)
-     - 20.3
-   * - Worst setup slack, ``core_clk``, slow corner (ps)
-     - 722
-   * - Worst hold slack, ``core_clk``, slow corner (ps)
-     - 64
-   * - Worst setup slack, ``core_clk``, fast corner (ps)
-     - 1,013
-   * - Worst hold slack, ``core_clk``, fast corner (ps)
-     - 37
-   * - Clock tree latency, slow corner (ps)
-     - 130 to 204
-   * - Hold buffers
-     - 0
-   * - Router DRC violations
-     - 0
-   * - Unrouted nets
-     - 0
-   * - Equivalence of the routed netlist
-     - proved (exit 0)
-   * - Run time of placement and routing (min)
-     - 1
+   * - Layout
+     - Gray pointers
+     - FIFO storage
+     - ``mark``, ``mark_steps``
+     - ``steps``
+     - Through the latch to the gate
+   * - ``kt_rx_mm``
+     - 1,830 / 1,923
+     - 2,440 / 2,620
+     - 183 / 1,122
+     - 1,932 / 1,968
+     - 1,058 / 1,182
+   * - ``kt_tx_mm``
+     - 1,782 / 1,900
+     - 2,471 / 2,636
+     - 118 / 1,090
+     - 1,933 / 1,969
+     - 1,002 / 1,158
+
+
+The latch of each MAC Merge unit's clock gate (``kt_clock_gate``) opens when the clock
+falls, and ``mm_clock_on`` reaches it after the input budget of half the period, so the
+latch borrows from its open phase and the timer shows zero slack at its input. The path
+through the latch to the gate carries the borrowed time, and the report gives it apart
+from the other endpoints (last column above).
+
+* The classifier holds the stream table and the stream end pipeline with the meter at
+  1,024 streams. Its 104 macros stand in columns, and its tree reaches the registers 393
+  to 407 ps late. The stream end pipeline alone at 8 ports is synthesized only
+  (``make pnr-synth-kt_classifier_stream_end``).
+* The scheduler holds the gate lists of the ports and the stream gate list with their
+  interval-zero bits, in 265,454 cells and 28 macros. Its tree reaches the registers 365 to
+  435 ps late, and 169 hold buffers were put in.
+* The transmit MAC Merge holds the realigner of the R-TAG edit. Its least setup slack
+  runs from ``core_rst_n`` to ``two_step_missed``, a path from an input of the switch to a
+  unit port, and its ``mark`` bound's from ``time_bus_mark`` through the compare and the
+  adders of the local time to ``distance_error_q``. A run with the FIFO storage held to
+  2,000 ps instead of one read period (commit f5f8fdb) placed the unit differently and
+  missed that bound by 29.7 ps, so its margin is small. Hold repair put 9,461 buffers
+  into the unit.
+* The egress block's tree reaches its registers 258 to 335 ps late, that of the meta RAM
+  189 to 212 ps.
+* The whole cell RAM, with its 32 data macros bank by bank in columns and the link RAM
+  in a ninth column, on a core of 280,000 um2 at 33 % and a height of 0.6 times its
+  width, misses. Global routing finishes with no edge short of tracks, and after it setup
+  meets by 218 ps and hold by 20 ps at the slow corner with 44 hold buffers, the tree
+  reaching the registers 493 to 574 ps late. Detailed routing leaves 108 violations at
+  macro pins, cuts and supply wires, which the router no longer moves, and unrouted nets,
+  so the layout has no timing after routing and no proof. Its parts meet and are proved: one data bank of eight 256 by 256
+  macros (``kt_bm_cell_bank``), in two columns of the four macros that share a half of the
+  write data, each facing a channel sized for its nets, and the link RAM
+  (``kt_bm_cell_link``). The next step is a layout of the whole cell RAM that places the
+  bank's layout four times as a hard block, which our flow does not do yet.
+
+No script or patch of an ECO or a metal change is needed for these layouts, and the tree
+holds none.
 
 What the figures leave out
 --------------------------
