@@ -114,7 +114,6 @@ design review with its cases in `doc/design_review.rst`.
 | Frames truncated with six ports at line rate in and out and sinks refusing half the frames | none | none, 1,074 refusals for 900 frames | `make test-bm` (refuse_line_rate) |
 | Frames lost to a transmit underrun, a multicast pMAC frame started behind the express fetches of other ports, gates opened by `GATE_DEFAULT` six cycles apart or by lists 1 to 40 ns apart, preemption not active | zero loss | none, `TX_UNDERRUNS` 0 on every port, in one run and 20 rounds | `make test-top` (underrun_gate_default, underrun_gate_lists) |
 | Reads of started multicast pMAC frames while the express streams of every other port request a read in every cycle | no underrun | none at six and at eight ports | `make test-bm` (urgent_multicast) |
-| Egress block of the buffer manager with the urgent read level, 4,096 cells, slack by the layout estimate | 2,778 ps clock met | met, 49 ps to spare on the path from the readers to `rd_bank_next` | `make pnr-synth-kt_bm_egress` (outside CI, commit b31f594) |
 | Frames lost or truncated, six ports at line rate in with a gate list and two shapers per port, express frames among the others | zero loss | none, 37 refusals at the start check for 384 frames, none of the express class, and a held frame refused exactly once on each of two ports | `make test-top` (load_refusals) |
 | 64-octet frames at line rate with the starts of all six ports aligned | zero loss, line rate out | none lost, 200 rounds of six starts, every start 67.2 ns after the one before | `make test-top` (load_aligned_starts) |
 | Frames of a backlogged shaped class refused for their credit | none | none of 60 on two ports, express and preemptable | `make test-top` (load_shaped_backlog) |
@@ -133,7 +132,7 @@ design review with its cases in `doc/design_review.rst`.
 | Protocol models | no error | MAC Merge 76,263 and 62,399 states, FIFO reset handshake 418,947 states, FRER recovery pipeline 10,350,131 states, no error | `make model` (outside CI) |
 | Core clock at the slow corner, full size, before layout | 2,778 ps, 150 ps kept for layout | missed, `make synth` fails: worst -312 ps, 1,668 endpoints miss, in the stream end pipeline (age table -312 ps, meter -303 ps), the scheduler from `core_rst_n` (-95 ps) and the buffer manager from `core_rst_n` (-15 ps). The transmit MAC Merge keeps 139 ps, and every crossing meets its bound. The estimate also calls the clock missed by 194 ps on a reset path (known issues) | `make synth` (outside CI, commit b69aca3) |
 | Cells, flops and macros, full size | | 1,535,237 cells, 326,289 flops, 668 macros | `make synth` (outside CI, commit b69aca3) |
-| Layout, unit by unit, both corners, equivalence of the routed netlist | no miss | 23 of 24 layouts met and proved, the scheduler, the egress block, the meta RAM, the allocator (its free list banks proved apart) and the cell RAM's data bank and link RAM among them. Both MAC Merge units meet every crossing bound (Gray pointers, FIFO storage, `mark`, `mark_steps`, `steps`), the transmit side's `mark` bound with 118 ps, and the buffer manager's egress block (205 ps of setup slack at the slow corner) and register block meet and are proved, all four on this tree's RTL (commit b31f594). The whole cell RAM misses (known issue) | `make pnr` (outside CI) |
+| Layout, unit by unit, both corners, equivalence of the routed netlist | no miss | missed: on this tree's RTL (commit f22b80d) 23 of 24 layouts are routed with no DRC violation, meet both corners and are proved, among them the classifier with the stream path (441 ps of setup slack at the slow corner), the scheduler with the zero-interval search (408 ps) and both MAC Merge units with every crossing bound. The whole cell RAM misses (known issue) | `make pnr` (outside CI) |
 | Gate-level reset from X, and a top-level test on the netlist (commit b69aca3) | every control output known, test passes | reset passes over 8 start seeds of the 96 FIFO handshake flops (2 ports, pps and the gate and HOLD outputs checked too), smoke (2 ports) and express latency (3 ports, worst 340.6 ns) pass | `make gls` (outside CI) |
 
 Synthesis figures per unit are in `doc/synthesis.rst`, layout figures in `doc/layout.rst`,
@@ -152,10 +151,6 @@ buffer manager at 16,384 cells are not laid out. The release's misses are in the
 issues below, each with its figure. None of the known issues is a data corruption or a
 hang.
 
-On the release-1.0 RTL, 18 of the 22 layouts met both corners with their routed netlists
-proved equal to the RTL. The buffer manager's allocator meets both corners, but its equivalence check was not
-decided. Its cell RAM, egress block and meta RAM miss (known issues).
-
 ## Release 2
 
 Release 2 adds the time unit, gate control lists, guard-band HOLD, length-aware gating with
@@ -166,13 +161,8 @@ addFragSize 0 and 3, timestamps within one 0.8 ns octet time of the model, and t
 release-2 review cases (`doc/design_review.rst`), and release 1's line-rate and latency
 tests still pass with commit at start. The whole switch is synthesized with the release-2
 logic and meets the core clock at the slow corner, with the buffer manager and the
-scheduler keeping less than the margin that we keep for layout (known issues). The layouts
-of the units that release 2 changed and the gate-level checks were run again on the
-release-2 RTL. The time unit, the host, both MAC Merge units and the cell writer meet both
-corners with their routed netlists proved equal to the RTL, and the gate-level checks pass.
-The scheduler and the buffer manager's egress block meet both corners with their routed
-netlists proved equal to the RTL of commit 037cbe5. The changes to the buffer manager,
-scheduler, host, time unit and receive MAC Merge that came after it were not laid out.
+scheduler keeping less than the margin that we keep for layout (known issues). Its units
+are laid out on this tree's RTL (Measured results).
 
 ## Release 3 (in progress)
 
@@ -184,7 +174,12 @@ leaves 13 cycles after its record wins the classifier's arbiter (10 before), and
 and 2's tests pass with it. `kt_frer` and the transmit side's R-TAG edit are built and pass
 their unit testbenches, but neither the recovery unit nor the edit is connected to the
 verdict, so duplicate elimination, release 3's FRER target, is not yet measured. The
-release-3 logic misses the core clock at full size and has not been laid out (known issues).
+units that hold the release-3 logic are laid out on this tree's RTL and meet both corners:
+the classifier with the stream table and the stream end pipeline, the scheduler with the
+stream gate list, the cell writer and the enqueue engine with the verdict join, and the
+transmit MAC Merge with the realigner of the R-TAG edit. `kt_frer` is not laid out. The
+full-size synthesis misses the core clock in the stream end pipeline by the layout
+estimate (known issues).
 
 ## Tests
 
@@ -262,20 +257,12 @@ found by a test, a proof or a reading of the design.
 - By reasoning, a `kt_frer` result can come 21 cycles after E0, one more than its budget,
   when more than eight two-slot ends are taken back to back (`doc/frer.rst`). The 8-port
   test measures 20.
-- The release-3 logic has not been laid out, and at full size it misses the core clock
-  (see the timing before layout below). Synthesis of single units at 360 MHz
-  (`make pnr-synth-<unit>`, outside CI, slack by the layout estimate) gives 214 ps for the cell writer with its verdict slots and 510 ps for
-  the enqueue engine after their timing pass (15 and 54 ps before, `doc/synthesis.rst`),
-  410 ps for the stream table, 48 ps for the transmit MAC Merge with the realigner, 27 ps
-  for `kt_frer` (S2 counter merge) and 8 ps for the stream end pipeline (-9 ps before
-  repair, the E6 level through the E5 sums). The last three keep less than the 150 ps held
-  back for layout. For the stream end pipeline, two attempts were made: the unit's own
-  rework of its sums (-26 to +32 ps across runs) and a second one with every bucket sum
-  formed for each forwarded level and split carry-select adders, which reached 55 ps by
-  the estimate but -16 ps before repair at the E3 products and needed keep attributes to
-  hold its structure; it was not taken. A further stage in the meter is the likely fix.
-  The classifier's decision stage takes the header word from its RAM output through the
-  gate decode and the destination selection, a path not yet timed.
+- `kt_frer` is not laid out, and the stream end pipeline is laid out only inside the
+  classifier at 6 ports. Synthesized alone at 360 MHz (`make pnr-synth-<unit>`, outside
+  CI, slack by the layout estimate, commit f22b80d), `kt_frer` keeps 27 ps and the
+  stream end pipeline at 8 ports and 1,024 streams 8 ps (meter, `s7` to the excess
+  product), both less than the 150 ps held back for layout. A further stage in the meter
+  is the likely fix for the latter.
 - The stream end pipeline writes back every stream frame's meter and counter words
   (392 bits) whether they change or not, and holds about 14,400 flops at 8 ports and
   1,024 streams, a third of them the record tables. A host `READ` of a stream's
@@ -309,8 +296,7 @@ found by a test, a proof or a reading of the design.
   clocks, because a stopped local time would have to lock again after every enable and the
   gate list runs on the schedule whatever the enable (`doc/power.rst`, Clock gates). The
   local times, the PTP clock, the host's and the schedule clock's copies of the time still
-  toggle in every cycle at light load. The layouts and the gate-level checks have not been
-  run again with the clock gates.
+  toggle in every cycle at light load.
 - Commit at start: the queue proofs cover picks, refusals and pops at start (bounded,
   depths 22 and 14), and the reference counts with count-only and tentative reads and one
   stream reader with starts, refusals, link drops and held cells are proved in full
@@ -346,8 +332,9 @@ found by a test, a proof or a reading of the design.
   apart from the RTL.
 - The gate lists keep a bit per entry that marks an interval of zero, in flops beside each
   list RAM (512 per list, seven lists), with the search for the next entry that has an
-  interval. The scheduler's unit synthesis grew from 213,288 to 241,072 cells
-  (`make pnr-synth-kt_egress_sched`). No smaller store for the bits was tried.
+  interval. They added about 27,800 cells to the scheduler's synthesis, which has 251,539
+  cells on commit f22b80d (`make pnr-synth-kt_egress_sched`). No smaller store for the
+  bits was tried.
 - The timed apply predicts the PTP time five increments ahead, so a step back within five
   core cycles before an armed time can fire it early, and a step past the time fires it
   five cycles after the step (`doc/host.rst`).
@@ -358,28 +345,17 @@ found by a test, a proof or a reading of the design.
   gate_target_nopreempt_af3) over 25 schedule cycles instead of 100, to keep its processor
   time. gate_target_af3 runs all 100, and `make test-top-full` runs the other three over 100
   outside CI (all passed on commit 85da3e0).
-- Layout (`make pnr`, `doc/layout.rst`) is done unit by unit, with each port between units
-  given half the core period. The whole cell RAM (two attempts: its parts, then the whole
-  bank by bank) leaves 108 router DRC violations and unrouted nets after detailed routing,
-  with setup met by 316 ps and hold by 20 ps after global routing. Its parts, one data
-  bank standing for four and the link RAM, meet and are proved, but they leave out the
-  bank select, the read multiplexer and the output registers. The whole switch and the
-  buffer manager at 16,384 cells have no layout, and the bounds of the time mark and the
-  step counts are checked inside each MAC Merge layout only, not on the wire from the time
-  unit. The transmit MAC Merge meets with 52 ps of setup slack and its mark bound with
-  118 ps, and a run that placed it differently missed the mark bound by 29.7 ps. Both MAC
-  Merge layouts and those of the buffer manager's egress block and register block are of
-  this tree's RTL (commit b31f594), the others of commit 037cbe5 or earlier
-  (`doc/layout.rst` names each one's commit). This tree's later changes to the buffer
-  manager's other blocks, the scheduler, host and time unit are not laid out. Paths into
-  the synchronizers other than the FIFO pointers and the step count are cut in the
-  layouts.
-- The layouts of the blocks with many macros (scheduler, egress block, cell and meta RAMs)
-  time their ports from the clock's arrival at one of their registers, on the ground that
-  the top's tree is balanced to each block's insertion delay, which holds only once a
-  layout of the whole switch balances it (258 to 335 ps in the egress block). Their trees
-  are held within 100 ps of skew. Without that balance their inputs would need hold
-  buffers for the whole latency, as in their earlier layouts.
+- Layout (`make pnr`) is done unit by unit, with each port between units given half the
+  core period, and the whole switch and the buffer manager at 16,384 cells are not laid
+  out. The whole cell RAM misses after two attempts: detailed routing leaves 108 DRC
+  violations at macro pins and unrouted nets, after global routing met setup by 218 ps and
+  hold by 20 ps. Its parts, one data bank standing for four and the link RAM, meet and are
+  proved, but leave out its bank select, read multiplexer and output registers. The
+  transmit MAC Merge's `mark` bound has little margin, and a run that placed the unit
+  differently missed it. What the layouts do not check (wires between units, the time
+  bus's bounds outside the MAC Merge units, paths into the other synchronizers, the ports
+  of the blocks with many macros timed from their own tree, which only a layout of the
+  whole switch can confirm) is listed in `doc/layout.rst`.
 - Timing at 360 MHz, slow corner, before layout (`make synth`, `doc/synthesis.rst`): on
   commit b69aca3, with the release-3 logic, the clock crossings bounded and the resets
   timed, 1,668 endpoints miss the core clock and the target fails. The stream end pipeline
@@ -388,10 +364,14 @@ found by a test, a proof or a reading of the design.
   to 303 ps at 135 endpoints of its meter (`s6`, `s7` and the products). The scheduler
   misses by 95 ps at 107 endpoints of `started_q`, from `core_rst_n` through the reset's
   fan-out, and the buffer manager by 15 ps at `pop_queue_q`, from `core_rst_n` through the
-  transmit MAC Merge's handshake. Two attempts were made at the meter (see the release-3
-  line above) and two at the scheduler's window start, which no longer shows among the 200
+  transmit MAC Merge's handshake. Two attempts were made at the meter's sums and two at
+  the scheduler's window start, which no longer shows among the 200
   worst endpoints. The age table, scheduler and buffer manager paths were not attempted.
-  The transmit MAC Merge keeps 139 ps, under the 150 ps held back for layout. The layout
+  The transmit MAC Merge keeps 139 ps, under the 150 ps held back for layout. The layouts
+  of the classifier and the scheduler, which hold the age table, the meter and
+  `started_q` at the same size, meet the core clock after routing (Measured results),
+  their `core_rst_n` taking the input budget of `doc/layout.rst`. No layout of the whole
+  switch settles which of the two holds at the top. The layout
   estimate also calls the core clock missed by 194 ps on the path from `xgmii_rx_rst_n` to
   the first flop of a synchronizer (`steps_sync`), because it holds each pin to one
   required time and takes the crossing bound for the reset, which the timing of the
@@ -490,14 +470,7 @@ found by a test, a proof or a reading of the design.
   preemption active, a pMAC frame cut before its count-only reads are done is not covered
   by that bound. The delay that the urgent reads add to an express frame is bounded only on
   paper (481 ns with the 306.2 ns measured at six ports, 586 ns at eight ports, where the
-  latency test does not run). In the egress block's unit synthesis the path from the
-  readers to `rd_bank_next` keeps 49 ps by the layout estimate (commit b31f594), and in
-  the first full-size synthesis with the urgent level (commit 91729e7) the buffer manager
-  misses by up to 62 ps, the read arbiter's `express_after_q` and `other_after_q` among
-  its failing endpoints.
-  The egress block's layout meets both corners on this RTL, with 205 ps of setup slack at
-  the slow corner, on the path from the readers to `rd_bank_next` (`make pnr-kt_bm_egress`,
-  commit b31f594).
+  latency test does not run).
 - The count of two-step frames that find the transmit tag queue full is checked at the top
   level only at zero (`time_two_step_full`). By the latencies of `doc/tx_mm.rst` a flagged
   frame's tag waits at most about 140 ns and flagged frames on the pins are at least
