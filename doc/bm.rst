@@ -296,9 +296,9 @@ A frame is not pushed in the cycle its verdict is applied, so the verdict always
 settled slot.
 
 The edit fields of the verdict (``edit``, ``rtag_seq``, ``tag_offset``) and its reason are
-not taken yet. Storing the edit in every descriptor of the frame, the wire length in the
-head cache and the R-TAG edit in the reader and at transmit belong to the replication and
-egress edit work, which is not built.
+not taken. The descriptors do not carry an edit, the head cache holds the stored length
+and the readers give every frame ``EDIT_NONE``, so the R-TAG edit of the transmit MAC Merge
+(``doc/tx_mm.rst``) is never asked for by a verdict.
 
 Slot and pending sizing
 -----------------------
@@ -338,62 +338,21 @@ verdict 54 cycles after its end event, decisions 80 cycles after the start) runs
 ``rv3_2`` of ``make test-bm`` at 8 ports and 4,096 cells with no refusal and no truncation.
 
 Eight slots double the slot registers of release 2, and the slot choices and the
-decision target now pick among eight slots. The push and free choices pick the oldest
+decision target pick among eight slots. The push and free choices pick the oldest
 ready slot one-hot against every other slot and steer the push fields with that pick,
-which keeps them from running through the slots one after the other. The synthesis
-estimates of the blocks that changed, before and after, are these (writer:
-``make pnr-synth-kt_bm_writer`` with 4,096 cells, commits 2dc8097 and 9afb5e3; enqueue:
-``make pnr-synth-kt_bm_enqueue`` with 6 ports and 4,096 cells, commits 2dc8097 and
-2b9156c; allocator: ``make pnr-synth-kt_bm_alloc`` with 13 contexts and 4,096 cells,
-commits 2dc8097 and 53ec903). The slack is the tool's estimate of the layout at the 2,778 ps
-clock.
+which keeps them from running through the slots one after the other. The writer keeps its
+head slot one-hot and its slot age order in registers, holds the compare of allocated and
+staged cells in a flag per slot and gives every slot field its own enable. The enqueue
+engine writes the free row of each pending FIFO and an empty head register from the push
+bus in every cycle. None of this adds a cycle, so the budgets above and the sizing for
+RV3-2 hold.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Block
-     - Cells before
-     - Cells after
-     - Registers before
-     - Registers after
-     - Slack before (ps)
-     - Slack after (ps)
-   * - ``kt_bm_writer``, one context
-     - 15,061
-     - 23,630
-     - 3,781
-     - 5,739
-     - 92
-     - 15
-   * - ``kt_bm_enqueue``
-     - 21,690
-     - 25,134
-     - 5,520
-     - 5,907
-     - 205
-     - 54
-   * - ``kt_bm_alloc``
-     - 7,827
-     - 8,167
-     - 1,082
-     - 1,084
-     - 332
-     - 239
-
-The writer's latest path runs, as in release 2, from the staging read pointer to the
-charge mask of the staging head, which now selects among eight slots. The enqueue's runs
-from ``push_valid`` into a pending entry, and the allocator's from a writer's free request
-through the free arbiter to the bank of the granted free. At 6 ports the 13 writers add
-about 111,000 cells to the unit. None of the three blocks has been placed and routed since,
-so their margins are only estimates.
-
-The writer and the enqueue engine were then changed to leave more than 150 ps. The writer
-keeps its head slot one-hot and its slot age order in registers, holds the compare of
-allocated and staged cells in a flag per slot and gives every slot field its own enable.
-The enqueue engine writes the free row of each pending FIFO and an empty head register
-from the push bus in every cycle. None of this adds a cycle, so the budgets above and the
-sizing for RV3-2 are unchanged. The estimates are now 214 ps for the writer and 510 ps for
-the enqueue engine. The synthesis note gives the paths and the commits.
+The synthesis note gives the estimates of the writer and the enqueue engine ("Cell writer
+and enqueue engine alone"). For the allocator, ``make pnr-synth-kt_bm_alloc`` with 13
+contexts and 4,096 cells on commit 53ec903 gives 8,167 cells and 1,084 registers, and the
+tool's estimate of the layout at the 2,778 ps clock leaves 239 ps, on the path from a
+writer's free request through the free arbiter to the bank of the granted free.
+``doc/layout.rst`` gives the layouts of the tree's RTL.
 
 Enqueue
 -------
@@ -569,8 +528,8 @@ Verification status
 
 Lint with Verilator ``-Wall`` and slang is clean at 6, 2 and 8 ports and at 4,096, 12,288
 and 16,384 cells, and the elaboration check finds no latch, loop, undriven or multiply
-driven net. The synthesis estimate of the unit with its RAMs left as black boxes meets the
-2.78 ns clock at the slow corner.
+driven net. The unit's timing at full size is given with the whole switch in
+``doc/synthesis.rst`` ("Whole switch on the tree of the sign-off").
 
 The ingress half has been run with assertions on, once against a behavioral model of the
 egress half and once with ``kt_bm_egress`` and a simple scheduler and sinks. The runs
@@ -581,19 +540,16 @@ In every run all data, lengths and per-queue order matched, and the free count, 
 counts and reservations returned to their reset values. A sweep of the register window
 checked every read-write register, strobes, read-only writes and the SLVERR offsets. The
 carry between the halves of a drop counter, and a counter read that meets it, were checked
-with the low half preset near its wrap. The unit testbench and reference model are
-separate work.
+with the low half preset near its wrap. The unit testbench and its reference model are
+described in ``doc/tb_bm.rst``.
 
-The end events and the verdict join of release 3 have been run only in the unit testbench
-(``make test-bm``, described in the testbench note), where every test also checks every
-end event. Lint with slang is clean at 6, 2 and 8 ports. Verilator lint of ``kt_switch``
-warns that the top reads no end event yet and that the unit reads neither the tag, the
-reason nor the edit fields of the verdict. The elaboration check of ``kt_switch`` passes.
-With no decision flagged at the top, the 67 top-level tests of the default build
-(``make test-top`` with ``TOP_SIM=plain``, 6 ports and 16,384 cells) pass but for
-hold_bound_zero, the known failure, and smoke passes at 2 and 8 ports with 4,096 cells.
-The start-state seeds, smoke at 8 ports with 16,384 cells and ``make test-top-full`` were
-not run. Only the writer and
-the enqueue block were synthesized (see Slot and pending sizing), so the 2.78 ns figure
-above is not shown for the whole unit with eight slots, and neither layout, equivalence,
-the formal proofs nor the coverage build were run on these changes.
+The end events and the verdict join are tested in the unit testbench (``make test-bm``),
+where every test also checks every end event, and at the top, where the classifier flags
+the decisions of stream frames and the stream tests of ``make test-top`` run their
+verdicts through the unit (``doc/tb_streams.rst``). The unit reads neither the tag, the
+reason nor the edit fields of the verdict, and ``rtl/top/kt_switch.vlt`` waives them in the
+Verilator lint of ``kt_switch``. The run of ``.ci/run`` on commit b31f594, whose buffer
+manager RTL is that of this tree, had no failing check (``doc/verification.rst``). It
+covers the lint, elaboration, formal, mutant and coverage targets and ``make test-top``,
+which runs smoke at 2 and 8 ports and on the start-state seeds. ``make test-top-full`` is
+outside CI.
