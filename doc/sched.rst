@@ -306,11 +306,9 @@ after its ``queue_nonempty`` rises, and its pick leaves five cycles after it ins
 two. A backlogged port keeps its checks running, so line rate is not affected. The start
 permit and the refill rule read verdicts only while a frame of the port is out, when the
 checks always run. The wait adds at most 8.3 ns to an express frame that finds its port
-idle, against a worst express latency of 306.2 ns and a target of 600 ns. In the express
-latency test every egress port is busy, so the checks keep running there. Over its 72
-express frames it gave a worst of 306.2 ns and a mean of 293.3 ns, against 306.2 ns and
-292.6 ns with free-running checks (``make TOP_SIM=plain
-build/top/p6_c16384/run/latency.ok``).
+idle, against a target of 600 ns. In the express latency test every egress port is busy,
+so the checks keep running there. Over its 72 express frames it gave a worst of 306.2 ns
+and a mean of 293.3 ns (``make TOP_SIM=plain build/top/p6_c16384/run/latency.ok``).
 
 ``start_ok`` of a stream is registered every cycle for the stream's picked queue. It is set
 when the gate of the class is open, the start check passes and the class's shaper allows
@@ -562,9 +560,10 @@ time of the write's own cycle, and the reader's first read comes at least five c
 it, so both see the values that free-running limits would give. The port lists keep their
 limits running at every edge, as ``doc/power.rst`` measured them.
 
-We have not synthesized or laid out the scheduler with the stream list. It adds one list
-RAM to the scheduler, and its limits take their enable from the decoded ``ARM`` write, a
-path from the register bus that the port lists do not have.
+The stream list adds one list RAM to the scheduler, and its limits take their enable from
+the decoded ``ARM`` write, a path from the register bus that the port lists do not have.
+The whole-switch synthesis in ``doc/synthesis.rst`` holds the scheduler with the stream
+list, and ``doc/layout.rst`` gives the layouts of the tree's RTL.
 
 Reset
 -----
@@ -643,9 +642,7 @@ A cycle model in the testbench checks, in every cycle:
    * - ``shaper_backlog``
      - Class 6 of one eMAC stream shaped at 2 Gb/s and backlogged with frames of 60 to
        1,518 octets, under a backlogged class 1 and occasional frames of class 7
-     - 1,772,685 checks, 321 starts, 48 of class 6 at 1.994 Gb/s, no refusal, no error.
-       Before the pick waited for the credit to settle, 31 of 85 picks of class 6 were
-       refused
+     - 1,772,685 checks, 321 starts, 48 of class 6 at 1.994 Gb/s, no refusal, no error
    * - ``stream_lines``
      - A stream list in which every line opens and closes, with an entry of zero interval,
        operations that must have no effect and intervals short of the cycle, then a
@@ -666,8 +663,7 @@ A cycle model in the testbench checks, in every cycle:
        unchanged, four error events on event 2 and none of the ports, no error
 
 The nine runs take 16 CPU seconds without the build. The number of class 6 frames in
-``shaper_backlog`` moves with the random lengths drawn (49 to 54 over seeds 1 to 4 with
-free-running fit checks, 48 to 65 with held ones), so the test asks for more than 40 of
-each backlogged class and takes the rate as its measure. The transmit model starts one
-frame at a time per port, so cut frames, resumes after RELEASE and ports that go down are
-not exercised here.
+``shaper_backlog`` moves with the random lengths drawn (48 to 65 over seeds 1 to 4), so
+the test asks for more than 40 of each backlogged class and takes the rate as its measure.
+The transmit model starts one frame at a time per port, so cut frames, resumes after
+RELEASE and ports that go down are not exercised here.
