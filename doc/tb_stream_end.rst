@@ -160,16 +160,22 @@ Lint
 
 ``lint-verilator-stream_end-s64p2``, ``-s1024p8`` and the ``lint-slang`` pair lint the end
 pipeline and its checkers behind the wrapper, at 64 streams and 2 ports and at 1,024
-streams and 8 ports, until the classifier instantiates it.
+streams and 8 ports. The lint of ``kt_switch`` (``make lint``) covers it inside the
+classifier.
 
 Limits
 ------
 
-- There is no recovery unit yet, so ``frer_wait``, the FRER edits and the end going to
-  ``kt_frer`` are not tested.
+- ``kt_frer`` is built and tested on its own (``make test-frer``) but not connected. The
+  end pipeline has no ``frer_wait`` input and gives every verdict with ``EDIT_NONE`` and
+  ``rtag_seq`` 0, so ``frer_wait``, the FRER edits and the end going to ``kt_frer`` are not
+  tested.
 - The bench drives the unit directly. The decision stage, the header stage and the
-  buffer manager's event timing are tested only once the classifier instantiates it.
+  buffer manager's event timing are tested with the unit in the classifier testbench
+  (``doc/tb_classifier.rst``) and at the top (``doc/tb_streams.rst``).
 - Meter time jumps stay within a half-period, because the age bits only step on a real
   crossing.
-- Timing at 360 MHz has no make target yet, because the unit is not in the synthesized
-  classifier.
+- Timing at 360 MHz is measured alone by ``make pnr-synth-kt_classifier_stream_end`` (8
+  ports, 1,024 streams) and in the whole switch by ``make synth``, where the age table and
+  the meter miss the core clock on commit b69aca3 (``doc/synthesis.rst``, "Whole switch on
+  the tree of the sign-off").
