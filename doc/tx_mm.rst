@@ -642,16 +642,10 @@ short by fewer than about 35 octets. A figure counted on the stored length would
 octets off for an edited frame, which is why ``edit_wait`` checks the figures exactly on
 an idle port.
 
-Synthesized alone for the ASAP7 slow corner, the unit has about 19,800 cells, 6,530 of them
-flops, and meets the 2.78 ns clock by the synthesis estimate before layout. The CRC stage
-is the longest path. The elaboration check finds no latch, loop, undriven or multiply
-driven net.
-
-The R-TAG edit was measured with the unit's layout synthesis in its flat-port wrapper
-(``make pnr-synth-kt_tx_mm``), on the commit before the edit and on the commit that added
-it. The edit adds 1,682 cells (35,959 to 37,641), 422 flops (8,651 to 9,073) and 4.9 % of
-the cell area. Both builds meet the 2.78 ns clock by the estimate with layout, with 32 ps
-and 48 ps to spare, and in both the latest path runs from the time bus mark to the
-reload register of the transmit domain's local time, not through the realigner. Most of the new flops hold the
-edit fields of the four cell slots of each stream and the realigner's two words. Layout,
-the elaboration check and the full synthesis were not run for the edit.
+The elaboration check finds no latch, loop, undriven or multiply driven net. The unit's
+synthesis figures with the R-TAG edit are in ``doc/synthesis.rst``, from the synthesis step
+of its layout (``make pnr-synth-kt_tx_mm``) and from the whole switch (``make synth``).
+In the unit's own runs the worst endpoint is the reload register of the transmit domain's
+local time, reached from the time bus mark. Most of the edit's flops hold the edit fields
+of the four cell slots of each stream and the realigner's two words.
+``doc/layout.rst`` gives the layouts of the tree's RTL.
