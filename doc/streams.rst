@@ -698,7 +698,8 @@ At E7 the end goes to ``kt_frer`` with the context, tag, handle, ingress port, t
 and stored bits, whether the frame passed the filter and the meter, whether it is
 flagged, and its R-TAG and offset. ``kt_frer`` returns one result per end, in order, with
 the discard, the edit and the sequence number. The FRER specification defines the
-signals.
+signals. In this tree ``kt_frer`` is built but not connected (``doc/frer.rst``), and the
+end pipeline gives the verdict itself at E8, with ``EDIT_NONE`` and ``rtag_seq`` 0.
 
 What a frame changes
 ~~~~~~~~~~~~~~~~~~~~
@@ -910,8 +911,8 @@ Budgets
        each costing at most two cycles. An earlier ended record of the same context adds
        one more round.
    * - Writer frame slots, 8 ports of 64-octet stream frames with aligned ends
-     - a slot held from the start to the verdict and the append, about 80 cycles
-     - four slots at the shortest spacing of 24 cycles cover 96 cycles, with no refusal
+     - a slot held from the start to the verdict
+     - eight slots per writer (``doc/bm.rst``, Slot and pending sizing)
    * - Stream table slots, ``NUM_STREAMS`` random keys
      - every key placed
      - 2 x ``NUM_STREAMS`` slots, eight candidates per key, 16 CAM entries
