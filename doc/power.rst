@@ -56,7 +56,8 @@ and at its end, so each half can be checked against the other.
 Results
 -------
 
-The figures come from one ``make power`` on the RTL of commit d77b790, seed 1.
+The figures come from one ``make power`` on the RTL of commit d77b790, seed 1. That commit
+holds the clock gates but not the release-3 stream path.
 
 .. list-table::
    :header-rows: 1
@@ -80,65 +81,28 @@ The figures come from one ``make power`` on the RTL of commit d77b790, seed 1.
 The light load reaches 11.25 % of the full load, against a target of at most 15 %, so the
 power target is met. The flop list holds 272,473 bits in 5,952 variables.
 
-The target was met by holding the scheduler's fit checks, and then their copies of the
-schedule time, on a port with no frame queued or out (``doc/sched.rst``, Fit checks). We
-ran ``make power`` on each step:
+Two groups of flops hold while they have nothing to judge. The scheduler's fit checks and
+their copies of the schedule time hold on a port with no frame queued or out
+(``doc/sched.rst``, Fit checks). The read and arming limits of the six gate lists hold
+while no list is armed, runs or is being armed. An ARM write moves them at its own edge,
+and they have caught up three edges later, well before the reader's first read.
 
-.. list-table::
-   :header-rows: 1
-
-   * - RTL
-     - Full, per cycle
-     - Light, per cycle
-     - Light against full
-   * - Commit 9dc6a3b, fit checks running in every cycle
-     - 4,262.2
-     - 701.8
-     - 16.46 %
-   * - Commit 98b433e, fit checks held on an idle port
-     - 4,273.0
-     - 541.2
-     - 12.66 %
-   * - Commit 8509905, their copies of the schedule time held as well
-     - 4,272.3
-     - 525.0
-     - 12.29 %
-   * - Commit d77b790, the gate lists' time limits held while no list is armed or runs
-     - 4,222.3
-     - 475.1
-     - 11.25 %
-
-The fit checks fell from 167.3 to 6.3 toggles per cycle at light load and the schedule
-clock from 79.0 to 62.9. At full load the ports are rarely idle, and the fit checks fell
-only from 184.7 to 178.1. The other changes of the full load are within the spread of its
-two halves. This note held figures of commit 037cbe5 before (681.5 against 4,139.5, also
-16.46 %), taken on earlier RTL with 268,377 flop bits.
-
-The second part of the work took the remaining idle toggles largest first, and held
-what could be held without a change that software or the pins could see:
+The other large idle items keep running, because holding them would change what software
+or the pins see:
 
 * The local time of each XGMII domain (153.4 per cycle) must count at every edge of its
   clock, because a frame may be stamped at any edge and the tracking loop compares it with
-  every mark. It was left as it is.
+  every mark.
 * The PTP clock (102.0) is the time itself, and its bus copies are the two cycles of
-  latency that every consumer relies on (``doc/time.rst``). It was left as it is.
+  latency that every consumer relies on (``doc/time.rst``).
 * The schedule clock (62.9) measures the clock's increment between consecutive bus values
   and feeds the fit checks and shapers of every port as well as the gate lists, so after a
-  hold it would need several cycles to measure the increment again. It was left running.
-* The read and arming limits of the six gate lists (50.0) are read only while a list is
-  armed, runs or is being armed. They are now held otherwise. An ARM write moves them at
-  its own edge, and they have caught up three edges later, well before the reader's first
-  read. The light load fell by 49.9 and the full load by 50.0 toggles per cycle, nearly
-  all of the lists' 50.0, because neither load arms a list. ``make test-sched_gcl``,
-  ``make test-sched``, ``make test-bm``, the scheduler's bounded proof, cover and harness
-  runs (``formal-egress_sched-bmc``, ``formal-egress_sched-cover``,
-  ``formal-sim-egress_sched``) and the gate, release-2 gate list, timed apply, HOLD bound
-  and fit sweep tests at the top passed on this change.
+  hold it would need several cycles to measure the increment again.
 * The host's copies of the time (39.7) measure the increment for the timed apply, whose
   first check follows an ARM write by two cycles, too soon to measure it again after a
-  hold. They were left running.
+  hold.
 
-The light load's count is now mostly a floor that does not depend on the traffic. Four
+The light load's count is mostly a floor that does not depend on the traffic. Four
 modules toggle at light load nearly as often as at full load: the local time of the twelve
 XGMII domains, the PTP clock, the schedule clock and the host's register block. Together
 they toggle 358.0 times per core cycle, 75 % of the light load and 8.5 % of the full load.
@@ -248,8 +212,9 @@ on ``core_clk``. The clock passes the gate's AND gate, so the flops behind it st
 ``core_clk`` without a generated clock. The elaboration check (``make elab``) passes and
 warns that ``clock_on_q`` clocks logic that reads registers of the same edge. It treats
 ``kt_clock_gate`` as a black box, and so does not see the latch that holds the enable while
-the clock is high. Synthesis, the layouts and the gate-level checks have not been run with
-the gates.
+the clock is high. The whole switch's synthesis of record (commit b69aca3,
+``doc/synthesis.rst``) includes the gates, and so do the gate-level checks (``make gls``),
+which pass on that commit. ``doc/layout.rst`` gives the layouts of the tree's RTL.
 
 Not gated:
 
@@ -262,7 +227,7 @@ Not gated:
   ``sched_gates`` and on ``sched_hold``. Its fit checks are already held on a port with no
   frame (``doc/sched.rst``, Fit checks).
 
-Both power loads run every port enabled, so the gates do not change the figures below.
+Both power loads run every port enabled, so the gates do not change the figures of Results.
 ``port_gate`` (``dv/tb/top/kt_power_tests.cpp``, run by ``make test-top``) checks the gates
 at the top. A probe bound to every gated clock (``dv/tb/top/kt_gate_probe.sv``) counts its
 edges. The test disables port 2 after traffic through it, waits 2 us, resets both of port 2's
@@ -275,13 +240,8 @@ which the host takes three gated edges after the clock starts, as early as the b
 allows. The read must return the counter's old value, and six frames each way must pass
 and be counted on top of the old values. ``port_gate_preempt`` runs the same with
 preemption and verification on every port, and expects the port's verification to succeed
-again after the enable. Both passed with ``TOP_SIM=plain``, with no edge behind the gates
-in the 20 us, and both also passed in the coverage build that CI runs. Every other test
-of ``TOP_TESTS`` passed with ``TOP_SIM=plain`` on the same RTL (``gate_target_af3`` with 25
-schedule cycles instead of the 100 of CI), and ``hold_bound_zero`` failed as listed. The smoke
-runs from random start states (seeds 2 to 6), the smoke runs of the 2-port and 8-port
-builds, ``make test-rx_mm`` and ``make test-tx_mm`` passed as well. The unit benches run
-the MAC Merge units with their gates open.
+again after the enable. Both are in ``TOP_TESTS``, so CI runs them in the coverage build.
+The unit benches run the MAC Merge units with their gates open.
 
 RAM selects
 -----------
