@@ -1116,60 +1116,72 @@ CI gets 120 minutes, and the machine that runs it can have two cores, so we budg
 processor time. Each make recipe was timed by a shell wrapper (``SHELL`` given to make),
 which logs the processor time of the recipe and its children.
 
-Before the changes below, on commit 037cbe5 the last full run of ``.ci/run`` took 321
-CPU-minutes. A timed run of the same commit on a machine loaded by other builds measured
-these jobs. It was stopped before its top-level runs ended, and the figures are inflated by
-the load.
-
-.. list-table:: Commit 037cbe5, by job (CPU-minutes, loaded machine)
-   :header-rows: 1
-
-   * - Job
-     - CPU-minutes
-   * - Lint
-     - 2.4
-   * - Unit tests in the simulator, builds included
-     - 8.1
-   * - Simulator builds of the top-level harness
-     - 2.8
-   * - Coverage builds (top-level harness 10.5, buffer manager 6.5, others)
-     - 23.1
-   * - Coverage runs of the unit benches
-     - 6.0
-   * - Formal proofs, without the FIFO reset proof (stopped after 10.3 CPU-minutes at
-       step 52 of 54)
-     - 25.8
-   * - Mutants
-     - 23.0
-   * - Top-level runs, once in the simulator and again in the coverage build
-     - not reached, about 200 by difference from the 321
-
-The top-level runs were the largest item, for three reasons. Every run was made twice, once
-for its verdict and once for coverage. A run in the simulator took 1.3 to 1.5 times the
-processor time of the same run in the coverage build (``smoke``, ``line_rate``). And the assertions of three checkers of the buffer manager reached
-tables of all 16,384 cells or descriptors through wires, so the coverage build copied those
-tables (112 KiB) into their sampled values at every evaluation, 11 % of its run time. We
-changed the following, and no test, proof, mutant row, coverage figure or cover point was
-dropped:
+The following keep the processor time down without dropping a test, proof, mutant row,
+coverage figure or cover point:
 
 * Each top-level run of the default size is made once, in the coverage build, which gives
   the verdict with every assertion on and the counts (``TOP_SIM``, above).
-* The checkers' lookups are kept as variables of their own in the coverage builds
-  (``dv/coverage/kt_cov.vlt``), so each evaluation samples one bit.
+* The assertions of three checkers of the buffer manager reach tables of all 16,384 cells
+  or descriptors. Their lookups are kept as variables of their own in the coverage builds
+  (``dv/coverage/kt_cov.vlt``), so each evaluation samples one bit instead of copying the
+  tables (112 KiB) into their sampled values.
 * The coverage builds compile their per-cycle code at ``-O2``, which runs the top-level
-  tests a quarter faster for no more compile time.
-* Three of the four gate target runs cover 25 schedule cycles in CI and 100 in
-  ``test-top-full`` (``gate_target_af3`` keeps 100 in CI).
-* The FIFO reset proof uses the bounded AIG engine, which reaches its depth of 54 in
-  2.4 CPU-minutes, where the SMT engine had not after 10. We also ran the other two long
-  proofs (FIFO start and CPU bursts) with the SMT engines, and both were slower than the
-  AIG engine that they keep.
+  tests a quarter faster for no more compile time. The time unit and scheduler benches
+  stay at ``-O2`` because at ``-O0`` their runs grew by more than their builds saved.
+* The FIFO reset proof uses the bounded AIG engine, which reaches its depth of 54 where
+  the SMT engine had not after 10 CPU-minutes. The other two long proofs (FIFO start and
+  CPU bursts) use the AIG engine as well, which was faster than the SMT engines for both.
+* Every C++ compile runs under ccache where it is installed, and ``.ci/run`` installs it.
+  The cache is ``build/ccache`` and its base is the tree's root, so it needs no HOME, and a
+  mutant's copy of the tree hashes as the tree itself. The coverage builds compile the
+  simulator's library once instead of once each (about 18 s of processor time per build),
+  and a mutant's copy reuses the harness objects of the tree or of an earlier copy.
+* The coverage builds split their generated C++ into files of up to 50,000 statements.
+  Every file loads the build's precompiled header of 80 to 100 MB, at about 0.4 s of
+  processor time per file.
+* Under a parallel make, the Verilator builds take their compile jobs from make's job
+  server and the simulator's builds take one job each. A mutant row's builds take the one
+  slot that the row holds.
 
-``.ci/run`` in a clean clone with an empty HOME, limited to two cores with ``taskset -c
-0,1``, then took 67.4 minutes of wall-clock time and 129 CPU-minutes on commit 85da3e0,
-with other work running on the machine's remaining cores. Its jobs:
+The builds were timed one at a time on commit ee0768e, each with ``/usr/bin/time -v`` (user
+and system time of the whole process tree) under ``nice`` on the team's 8-core machine,
+while other builds kept its load average between 11 and 16. The load inflates every
+figure.
 
-.. list-table:: Commit 85da3e0 on two cores, by job (CPU-minutes)
+.. list-table:: Builds on commit ee0768e, CPU-minutes on the loaded machine
+   :header-rows: 1
+
+   * - Build
+     - CPU-minutes
+   * - Coverage build of the top-level harness
+     - 5.72
+   * - Coverage builds of the time unit and scheduler benches
+     - 3.90
+   * - Coverage builds of the ``kt_rx_mm``, ``kt_tx_mm``, ``kt_fdb``, ``kt_time_local``,
+       stream table, stream end and ``kt_frer`` benches
+     - 3.76
+   * - Coverage builds of the buffer manager, classifier and gate list benches
+     - 9.13
+   * - Simulator builds of the top-level harness at 2 ports, 8 ports and with 16-entry gate
+       lists
+     - 1.96
+   * - Simulator build of the default top-level harness in a mutant's copy, after another
+       copy
+     - 0.09
+
+A run of ``.ci/run`` on commit b31f594 in a clean clone with an empty HOME and nothing else
+running but a few single-core jobs took 26.1 minutes and 138 CPU-minutes on eight cores
+(``/usr/bin/time -v`` over ``.ci/run``: 7,953 s user and 312 s system), with 128 checks
+passed, none failed and one known failure. By processor time the tree needs about
+69 minutes on two cores. It was not run on two cores.
+
+The only run on two cores was made on an earlier tree whose commit is not in this
+repository's history. In a clean clone with an empty HOME, limited to two cores with
+``taskset -c 0,1``, ``.ci/run`` took 67.4 minutes of wall-clock time and 129 CPU-minutes,
+with other work running on the machine's remaining cores. It failed only in coverage, on
+two testbench faults that were fixed afterwards. Its jobs:
+
+.. list-table:: Earlier tree on two cores, by job (CPU-minutes)
    :header-rows: 1
 
    * - Job
@@ -1200,106 +1212,6 @@ with other work running on the machine's remaining cores. Its jobs:
    * - Total of the recipes
      - 128.7
 
-A run of the later commit 9ce4939 on the other six cores at the same time took 23.3
-minutes and 131 CPU-minutes. Both failed only in coverage, on two testbench faults that
-the coverage build's simulator showed and that were then fixed (the time unit bench's
-back-to-back miss pulses and the scheduler bench's frame count of a shaped class). A last
-run of ``.ci/run`` on commit e4b2dbe with all eight cores took 18.7 minutes and
-139 CPU-minutes, and every check passed.
-
-The release-3 work then added the stream table, end pipeline and ``kt_frer`` benches with
-their coverage builds, the classifier proofs with the stream table and end pipeline inside,
-a larger switch in every top-level build, the stream and clock-gate tests at the top, and
-eight mutant rows. ``.ci/run`` on commit 968e01b in a clean clone with an empty HOME took
-30.8 minutes and 215 CPU-minutes on eight cores with nothing else running, and every check
-passed except mutant row 8, whose line number pointed at the reset branch of the flag it was
-drawn on. The row was corrected and rerun alone, and it is killed. We did not time this tree
-on two cores or by job. The formal proofs took 34 CPU-minutes of it (the CPU-burst proof of
-the classifier 10.6, the FIFO start proof 6.5). By its processor time the tree needs about
-110 minutes on two cores, which is close to CI's 120 minutes.
-
-We then timed the builds of that tree one at a time (commit bcbfed4), each with
-``/usr/bin/time -v`` (user and system time of the whole process tree) under ``nice`` on the
-team's 8-core machine, while other builds kept its load average between 11 and 16. The load
-inflates every figure, and the builds before and after a change were timed under about the
-same load. We changed the following, and no test, proof, mutant row, coverage figure or
-cover point was dropped or changed:
-
-* Every C++ compile runs under ccache where it is installed, and ``.ci/run`` installs it.
-  The cache is ``build/ccache`` and its base is the tree's root, so it needs no HOME, and a
-  mutant's copy of the tree hashes as the tree itself. The coverage builds compile the
-  simulator's library once instead of once each (about 18 s of processor time per build),
-  and a mutant's copy reuses the harness objects of the tree or of an earlier copy.
-* The coverage builds split their generated C++ into files of up to 50,000 statements
-  instead of 5,000. Every file loads the build's precompiled header of 80 to 100 MB, at
-  about 0.4 s of processor time per file, and the top-level build now has 93 files instead
-  of 341. ``smoke`` and ``line_rate`` took the same time in the old and the new top-level
-  build (6.0 s and 18.5 s) and wrote identical counts.
-* Under a parallel make, the Verilator builds take their compile jobs from make's job
-  server and the simulator's builds take one job each, where each build used to run one
-  job per core on top of make's own jobs. A mutant row's builds take the one slot that the
-  row holds. We did not measure what this saves in processor time.
-
-.. list-table:: Builds before (bcbfed4) and after (ee0768e), CPU-minutes on the loaded machine
-   :header-rows: 1
-
-   * - Build
-     - Before
-     - After
-   * - Coverage build of the top-level harness
-     - 6.23
-     - 5.72
-   * - Coverage builds of the time unit and scheduler benches
-     - 4.37
-     - 3.90
-   * - Coverage builds of the ``kt_rx_mm``, ``kt_tx_mm``, ``kt_fdb``, ``kt_time_local``,
-       stream table, stream end and ``kt_frer`` benches
-     - 5.78
-     - 3.76
-   * - Coverage builds of the buffer manager, classifier and gate list benches
-     - not measured
-     - 9.13
-   * - Simulator builds of the top-level harness at 2 ports, 8 ports and with 16-entry gate
-       lists
-     - 2.67
-     - 1.96
-   * - Simulator build of the default top-level harness in a mutant's copy, after another
-       copy
-     - 0.94
-     - 0.09
-
-Two more changes were tried and not kept. Built at ``-O0`` throughout, as the stream
-benches are, the time unit and scheduler coverage builds took 1.55 and 1.07 CPU-minutes
-less, but their runs took longer by more. The time unit's ``rollover`` took 1.1
-CPU-minutes at ``-O2`` and had passed 2.1 when we stopped it at ``-O0``, and the scheduler's
-runs grew from 0.1 to 0.9 CPU-minutes. We did not try ``-O0`` on the classifier and gate
-list benches, whose largest generated file (7.3 MB and 5.0 MB) sets most of their build
-time and whose runs took 0.35 and 0.06 CPU-minutes at ``-O2``.
-
-From these figures, one CI run saves about 3.0 CPU-minutes in the coverage builds that we
-measured before and after, 0.7 in the simulator builds of the top-level harness and 2.2 in
-the three top-level mutant rows that build after the first (row 10 is proved equivalent
-and builds nothing), about 6 in all. We therefore estimate this tree at about
-209 CPU-minutes, or 105 minutes on two cores by processor time. That is an estimate and
-not a run of ``.ci/run``. It leaves out the coverage builds that we did not time before
-the changes, the shared objects of the unit benches' mutant rows and the jobs that no
-longer oversubscribe the cores, which we expect to lower it further. It is inside CI's 120
-minutes but well above the aim of about 150 CPU-minutes. By that estimate the rest is
-in work that these changes do not touch: the top-level runs in the coverage build, the
-formal proofs and the tests of the mutant rows. ``formal-classifier-bmc`` alone took 1.2 CPU-minutes, 0.8 of
-them in the solver, and ``test-bm`` with its four builds took 3.1, which each of the two
-waived rows (19 and 21) runs in full.
-
-A run of ``.ci/run`` on commit b31f594, which holds these changes and the urgent reads,
-the read register of the receive MAC Merge, the zero-interval gate list entries and the
-four new top-level tests, in a clean clone with an empty HOME and nothing else running
-but a few single-core jobs, took 26.1 minutes and 138 CPU-minutes on eight cores
-(``/usr/bin/time -v`` over ``.ci/run``: 7,953 s user and 312 s system), with 128 checks
-passed, none failed and one known failure. The saving is far larger than the estimate
-above, which left out the cores that the builds no longer oversubscribe and the objects
-that the mutant rows share. By processor time the tree needs about 69 minutes on two
-cores. It was not run on two cores.
-
 Results
 -------
 
@@ -1322,7 +1234,8 @@ latency of 323 ns.
    * - ``line_rate_preempt_full``
      - 8,784 frames with 1,458 express, 558 frames cut, 0 drops
    * - ``latency``
-     - 72 express frames, worst 281 ns, mean 272 ns (target 600 ns)
+     - 72 express frames within the 600 ns target. The worst and the mean are given with
+       the fit checks (``doc/sched.rst``).
    * - ``reassembly``
      - 7 octet faults and 8 dropped mPackets, 6 reassemblies discarded, 9 SMD errors,
        1 FCS error, 1 runt and 1 code error, every port counter equal to the model
@@ -1474,9 +1387,6 @@ interface signals would have to be mapped onto Verilator's.
   point, when a line of the counts is not understood, when a run log has no window line or
   when the two windows differ in length. Flops up to 8,192 bits wide get points
   (``--coverage-max-width``).
-* The list holds 272,473 flop bits in 5,952 variables (commit d77b790), against 267,646
-  flops after synthesis at full size (``make synth``, commit 85da3e0, before the fit checks
-  were held). Synthesis removes flops that are constant or never read.
 
 The bound checkers are left out of this build to keep it cheap. ``test-top`` runs them on
 the same kinds of traffic (``line_rate_preempt``). Each run must still pass its own
@@ -1485,18 +1395,14 @@ verified after the window, and no frame on an idle port of the light load.
 
 Both loads run every port enabled, so the clock gates of a disabled port are checked by a
 test of their own, ``port_gate`` and ``port_gate_preempt`` in ``test-top`` (``doc/power.rst``,
-Clock gates). A probe
-bound to every gated clock reports its edges to the harness, which expects none behind the
-gates of the disabled port, edges behind those of a running one, the disabled port's
-counters unchanged, a counter read right behind the enable that returns the old value, and
-traffic counted from the old values afterwards.
+Clock gates).
 
 The target prints ``RESULT PASS power`` when the light load is at most 15 % of the full
 load. A miss prints ``RESULT FAIL power`` and fails, unless ``POWER_KNOWN_FAIL`` in
-``dv/power/power.mk`` names ``power``, which it does while the miss is listed in the
-README's known issues. Then it prints ``RESULT KNOWN-FAIL power`` and passes. A failed
-run, build or report always fails. ``power`` is a prerequisite of ``test``, so CI runs it,
-and its build starts with the other long jobs.
+``dv/power/power.mk`` names ``power``, as it must while a miss is listed in the README's
+known issues. Then it prints ``RESULT KNOWN-FAIL power`` and passes. The list is empty.
+A failed run, build or report always fails. ``power`` is a prerequisite of ``test``, so CI
+runs it, and its build starts with the other long jobs.
 
 The cost was measured on the 8-core machine of the team, shared with other jobs, with
 four compile jobs and the two runs side by side (``make -j2 JOBS=4 power``).
@@ -1522,30 +1428,23 @@ is the build. Each run simulates about 140 us, of which the warm-up and the wind
 49 us and the rest is the bring-up, the learning and the drain. A run takes 35 to 45 s of
 processor time and the report 16 s.
 
-Two other builds were tried at a load average of about 33. The first, with the checkers
-and the file split of the coverage builds (611 files, each loading the precompiled header
-for about half a second), took 15.7 processor-minutes. Compiling all code at ``-O0``
-saved 3.4 processor-minutes in the build, but the two runs then took 370 s instead of
-80 s, so the build stays at ``-O1``.
+The per-cycle code of the build is compiled at ``-O1``, because with all code at ``-O0``
+the build took 3.4 processor-minutes less but the two runs took 370 s instead of 80 s.
 
 Known failures
 --------------
 
 A test that fails on the design is listed in ``TOP_KNOWN_FAIL`` in
 ``dv/tb/top/test.mk``. It still runs and prints ``RESULT KNOWN-FAIL`` without failing the
-target. The list is empty. ``time_rx_stamps`` left it once every domain locked within
-40 us of a step with the clocks 100 ppm off. In the coverage build of ``make test-top``,
-``hold_zero_ahead`` and ``gate_zero_list`` took 11 and 10 s of processor time, and
-``underrun_gate_default`` and ``underrun_gate_lists`` 11 and 23 s, each measured while it
-still failed on the earlier design. Every run passes, and ``smoke`` passes on the
-start-state seeds 1 to 6 that CI runs.
+target. The list is empty. In the coverage build of ``make test-top``, ``gate_zero_list``
+took 10 s of processor time, and ``underrun_gate_default`` and ``underrun_gate_lists`` 11
+and 23 s, each measured on an earlier design on which it still failed.
 
-``reset_bursts`` (seeds 1 to 7) and ``core_reset_bursts`` (seeds 1 to 3) did not show the
-reset handshake failure that the formal proof found in the earlier clock-crossing FIFO, and
-they pass on the rebuilt one. That case needs the write side to push a word within a few far-clock edges of a second reset
-of the read side. At the ports the transmit FIFO's writer pushes only once the port is up
-again, and after a core reset the receive front end is parked because every port is
-disabled, so the tests may not reach it.
+``reset_bursts`` (seeds 1 to 7) and ``core_reset_bursts`` (seeds 1 to 3) may not reach the
+reset handshake case of the clock-crossing FIFO in which the write side pushes a word
+within a few far-clock edges of a second reset of the read side. At the ports the transmit
+FIFO's writer pushes only once the port is up again, and after a core reset the receive
+front end is parked because every port is disabled.
 
 What the harness does not check yet:
 
