@@ -551,19 +551,17 @@ block differs from a port's list as follows:
 * There is no ``GUARD_BAND`` register, and the apply pulse is not connected.
 * The close times, window start and HOLD time are left unloaded, and synthesis removes the
   logic that derives them.
-* The time limits of the reader (``now_lead_q``, ``read_limit_1_q``, ``read_limit_q``) and
-  the reader's compares are held while no list runs, is armed or waits for its arming.
 
-The last point keeps every register of a stopped stream list still. The limits start again
-with the ``ARM`` write. Arming decides at the earliest one cycle after that write, from the
-time of the write's own cycle, and the reader's first read comes at least five cycles after
-it, so both see the values that free-running limits would give. The port lists keep their
-limits running at every edge, as ``doc/power.rst`` measured them.
+As in the port lists, the time limits of the reader (``now_lead_q``, ``read_limit_1_q``,
+``read_limit_q``) and the reader's compares are held while no list runs, is armed or waits
+for its arming, so every register of a stopped stream list stays still. The limits start
+again with the ``ARM`` write. Arming decides at the earliest one cycle after that write,
+from the time of the write's own cycle, and the reader's first read comes at least five
+cycles after it, so both see the values that free-running limits would give.
 
-The stream list adds one list RAM to the scheduler, and its limits take their enable from
-the decoded ``ARM`` write, a path from the register bus that the port lists do not have.
-The whole-switch synthesis in ``doc/synthesis.rst`` holds the scheduler with the stream
-list, and ``doc/layout.rst`` gives the layouts of the tree's RTL.
+The stream list adds one list RAM to the scheduler. The whole-switch synthesis in
+``doc/synthesis.rst`` holds the scheduler with the stream list, and ``doc/layout.rst``
+gives the layouts of the tree's RTL.
 
 Reset
 -----
