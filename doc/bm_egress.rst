@@ -343,9 +343,9 @@ a frame with four held cells of fan-out greater than one in the cycle an express
 picked. The urgent reads then keep the arbiter busy for at most ``W`` cycles, with ``W = 7 *
 NUM_PORTS + NUM_PORTS * W / 18``: 63 cycles (175 ns) at six ports and 101 cycles (280 ns)
 at eight. The express frame's second read waits only for the few urgent reads that come
-during the five cycles after its first. Added to the worst express latency of 306.2 ns
-measured at six ports (``make test-top``, ``latency``), that gives 481 ns against the
-600 ns target. At eight ports the same sum is 586 ns, but the latency test runs at six
+during the five cycles after its first. Added to the worst express latency of 308.6 ns
+measured at six ports (``make test-top``, ``latency``), that gives 484 ns against the
+600 ns target. At eight ports the same sum is 589 ns, but the latency test runs at six
 ports only. In the latency test every egress is busy with started preemptable frames, whose
 urgent reads come at one per port in about 18 cycles.
 

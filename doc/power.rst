@@ -56,8 +56,7 @@ and at its end, so each half can be checked against the other.
 Results
 -------
 
-The figures come from one ``make power`` on the RTL of commit d77b790, seed 1. That commit
-holds the clock gates but not the release-3 stream path.
+The figures come from the ``make power`` of a ``.ci/run`` on commit 81bb639, seed 1.
 
 .. list-table::
    :header-rows: 1
@@ -68,18 +67,18 @@ holds the clock gates but not the release-3 stream path.
      - First half
      - Second half
    * - Full
-     - 59,948,688
-     - 4,222.3
-     - 4,134.0
-     - 4,310.7
+     - 64,336,206
+     - 4,531.4
+     - 4,425.9
+     - 4,636.8
    * - Light
-     - 6,744,907
-     - 475.1
-     - 489.2
-     - 461.0
+     - 6,919,567
+     - 487.4
+     - 502.2
+     - 472.5
 
-The light load reaches 11.25 % of the full load, against a target of at most 15 %, so the
-power target is met. The flop list holds 272,473 bits in 5,952 variables.
+The light load reaches 10.76 % of the full load, against a target of at most 15 %, so the
+power target is met. The flop list holds 333,423 bits in 6,867 variables.
 
 Two groups of flops hold while they have nothing to judge. The scheduler's fit checks and
 their copies of the schedule time hold on a port with no frame queued or out
@@ -105,8 +104,8 @@ or the pins see:
 The light load's count is mostly a floor that does not depend on the traffic. Four
 modules toggle at light load nearly as often as at full load: the local time of the twelve
 XGMII domains, the PTP clock, the schedule clock and the host's register block. Together
-they toggle 358.0 times per core cycle, 75 % of the light load and 8.5 % of the full load.
-The two light ports' traffic adds about 117 toggles per cycle.
+they toggle 358.0 times per core cycle, 73 % of the light load and 7.9 % of the full load.
+The two light ports' traffic adds about 129 toggles per cycle.
 
 Largest toggle counts at light load
 -----------------------------------
@@ -120,16 +119,16 @@ Modules:
 =====================  =========  ================  ==============  ===============
 Module                 Instances  Light, per cycle  Share of light  Full, per cycle
 =====================  =========  ================  ==============  ===============
-kt_time_local          12         153.4             32.3 %          153.4
-kt_time_clock          1          102.0             21.5 %          102.0
-kt_egress_sched_clock  1          62.9              13.2 %          78.3
-kt_host_regs           1          39.7              8.3 %           39.7
-kt_bm_alloc            1          12.4              2.6 %           644.2
+kt_time_local          12         153.4             31.5 %          153.4
+kt_time_clock          1          102.0             20.9 %          102.0
+kt_egress_sched_clock  1          62.9              12.9 %          78.3
+kt_host_regs           1          39.7              8.1 %           39.7
+kt_rx_mm               6          19.6              4.0 %           258.8
+kt_bm_alloc            1          12.5              2.6 %           645.0
 kt_rx_mm_front         6          11.5              2.4 %           214.3
-kt_rx_mm               6          11.4              2.4 %           12.5
-kt_bm_egress           1          10.9              2.3 %           669.0
-kt_bm_cell_ram         1          10.9              2.3 %           659.5
-kt_tx_mm_frame         6          10.6              2.2 %           299.3
+kt_bm_egress           1          10.7              2.2 %           664.7
+kt_bm_cell_ram         1          10.7              2.2 %           655.3
+kt_tx_mm_frame         6          10.6              2.2 %           299.6
 =====================  =========  ================  ==============  ===============
 
 Flop variables:
@@ -137,16 +136,16 @@ Flop variables:
 ====================================  =========  ================  ==============  ===============
 Flop                                  Instances  Light, per cycle  Share of light  Full, per cycle
 ====================================  =========  ================  ==============  ===============
-kt_time_local.time_q                  12         103.6             21.8 %          103.6
-kt_time_local.box_q                   12         27.6              5.8 %           27.6
-kt_time_clock.now_q                   1          19.8              4.2 %           19.8
-kt_time_clock.time_q                  1          19.8              4.2 %           19.8
-kt_host_regs.now_q                    1          19.8              4.2 %           19.8
-kt_time_clock.late_q                  1          19.8              4.2 %           19.8
-kt_egress_sched_clock.previous_low_q  1          19.8              4.2 %           19.8
-kt_host_regs.now_low_q                1          19.8              4.2 %           19.8
-kt_egress_sched_clock.bus_frac_q      1          17.1              3.6 %           17.1
-kt_time_clock.frac_q                  1          17.1              3.6 %           17.1
+kt_time_local.time_q                  12         103.6             21.3 %          103.6
+kt_time_local.box_q                   12         27.6              5.7 %           27.6
+kt_time_clock.now_q                   1          19.8              4.1 %           19.8
+kt_time_clock.time_q                  1          19.8              4.1 %           19.8
+kt_host_regs.now_q                    1          19.8              4.1 %           19.8
+kt_time_clock.late_q                  1          19.8              4.1 %           19.8
+kt_egress_sched_clock.previous_low_q  1          19.8              4.1 %           19.8
+kt_host_regs.now_low_q                1          19.8              4.1 %           19.8
+kt_egress_sched_clock.bus_frac_q      1          17.1              3.5 %           17.1
+kt_time_clock.frac_q                  1          17.1              3.5 %           17.1
 ====================================  =========  ================  ==============  ===============
 
 The largest items are the copies of the PTP time: the local time of each XGMII domain

@@ -307,8 +307,8 @@ two. A backlogged port keeps its checks running, so line rate is not affected. T
 permit and the refill rule read verdicts only while a frame of the port is out, when the
 checks always run. The wait adds at most 8.3 ns to an express frame that finds its port
 idle, against a target of 600 ns. In the express latency test every egress port is busy,
-so the checks keep running there. Over its 72 express frames it gave a worst of 306.2 ns
-and a mean of 293.3 ns (``make TOP_SIM=plain build/top/p6_c16384/run/latency.ok``).
+so the checks keep running there. Over its 72 express frames it gave a worst of 308.6 ns
+and a mean of 296.5 ns (``make test-top``, latency).
 
 ``start_ok`` of a stream is registered every cycle for the stream's picked queue. It is set
 when the gate of the class is open, the start check passes and the class's shaper allows

@@ -532,9 +532,8 @@ before it is valid, and a full FIFO takes no push (``a_push_room``).
 
 No change adds a cycle, so the budgets of the buffer manager notes stand. The gate-level
 checks pass on commit b69aca3, which holds both changes, and ``doc/layout.rst`` gives the
-layouts of the tree's RTL. The power figures (``doc/power.rst``, commit d77b790) predate
-the changes, so they leave out the enqueue rows, which toggle with the push bus when no
-frame is pushed.
+layouts of the tree's RTL, and ``doc/power.rst`` gives the power figures with both
+changes.
 
 Read arbiter, register block and transmit wait count alone
 ----------------------------------------------------------

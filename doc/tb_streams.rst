@@ -203,7 +203,7 @@ The coverage build, in which CI makes the runs of the default size, was not run.
      - 19 s
    * - ``stream_latency``
      - default
-     - Pass. Worst 336.1 ns against the target of 600 ns.
+     - Pass. Worst 342.5 ns against the target of 600 ns.
      - 29 s
    * - ``stream_counters``
      - default

@@ -450,8 +450,7 @@ octets (3.2 ns), which is 82.8 ns from the start of the issue cycle and 85.6 ns 
 permit. With the FIFO empty the path is the pipeline, the write pointer synchronizer and
 the start hold, under 48 ns from the permit. ``make test-tx_mm`` measures every
 frame start against the pins in the tests that check the reports, from the start of the
-cycle of its permit, and the worst lead seen over 3,851 frames is 76.7 ns
-(``preempt_random_afs2``).
+cycle of its permit, and the worst lead seen over 7,635 frames in 17 tests is 76.8 ns.
 
 Events
 ------

@@ -527,7 +527,7 @@ every 69 core cycles and the gate lists, shapers and commit at start in place. E
      - Test
    * - Stamp error, scheduled workload, receive and two-step
      - 0.8 ns
-     - worst 0.180 ns over 144 stamps
+     - worst 0.184 ns over 144 stamps
      - ``time_workload``
    * - Receive stamp error, nominal clocks
      - 0.8 ns
@@ -535,7 +535,7 @@ every 69 core cycles and the gate lists, shapers and commit at start in place. E
      - ``time_rx_stamps``
    * - Receive stamp error, clocks off by up to 100 ppm, rate changes and steps
      - 0.8 ns
-     - worst 0.254 ns over 924 stamps, 168 flagged after steps
+     - worst 0.422 ns over 924 stamps, 168 flagged after steps
      - ``time_rx_stamps``
    * - Two-step stamp error
      - 0.8 ns
@@ -1045,8 +1045,8 @@ the 8-port build run by hand), with 200 rounds of eight aligned starts and 39 re
      - Processor time
    * - ``load_refusals``
      - The held frames refused once each. Under load, 384 frames of 197,835 octets
-       offered over 28.7 us and out after 48.4 us, 37 refusals (2 to 11 per port, all of
-       preemptable frames, 35 and 32 on seeds 2 and 3), none lost or truncated, 384
+       offered over 28.7 us and out after 48.4 us, 33 refusals (2 to 10 per port, all of
+       preemptable frames), none lost or truncated, 384
        frames checked at the pins without a failure
      - 30 s
    * - ``load_aligned_starts``

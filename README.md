@@ -99,33 +99,33 @@ design review with its cases in `doc/design_review.rst`.
 
 | Figure | Target | Result | Measured by |
 | --- | --- | --- | --- |
-| Express frame port to port, every egress busy with 1,522-octet preemptable frames | 600 ns | worst 306.2 ns over 72 frames | `make test-top` (latency) |
+| Express frame port to port, every egress busy with 1,522-octet preemptable frames | 600 ns | worst 308.6 ns over 72 frames | `make test-top` (latency) |
 | Line rate, six ports, uniform unicast, without and with preemption | zero loss | 0 drops, frame sizes 64 to 1,522 in a stride | `make test-top` (line_rate, line_rate_preempt) |
-| Same, every frame size from 64 to 1,522 | zero loss | 0 drops over 8,784 frames, without and with preemption, on an earlier commit | `make test-top-full` (outside CI) |
+| Same, every frame size from 64 to 1,522 | zero loss | 0 drops over 8,784 frames, without and with preemption | `make test-top-full` (outside CI, commit f22b80d) |
 | Reassembly under injected faults | no bad frame delivered, counters equal to the model | met | `make test-top` (reassembly, corners), `make test-rx_mm` |
 | Verification against a repeater that drops preemptable mPackets | preemption never active | met | `make test-top` (bad_repeater) |
-| Timestamps against the model | within 0.8 ns | worst 0.180 ns over 144 stamps of the scheduled workload, 0.305 ns with XGMII clocks 100 ppm off, rate changes and steps, 0.121 ns for two-step stamps | `make test-top` (time_workload, time_rx_stamps, time_two_step) |
+| Timestamps against the model | within 0.8 ns | worst 0.184 ns over 144 stamps of the scheduled workload, 0.422 ns with XGMII clocks 100 ppm off, rate changes and steps, 0.121 ns for two-step stamps | `make test-top` (time_workload, time_rx_stamps, time_two_step) |
 | Gate changes and HOLD edges against the model's PTP schedule, 100 cycles of a 31.25 us list with the scheduled workload on every port | within one core cycle | every change at the first edge at which its time is reached (0 edges off) over 3,608 gate changes and 2,409 HOLD edges per run of 100 cycles, with preemption active and not, addFragSize 0 and 3. CI runs gate_target_af3 for 100 cycles and the other three for 25 (908 changes and 609 edges each) | `make test-top` (gate_target_af3; gate_target, gate_target_nopreempt, gate_target_nopreempt_af3 at 25 cycles), `make test-top-full` (those three at 100 cycles, outside CI) |
-| Preemptable octets inside an express window at the pins, and frames started that do not fit their gate | none | none over 7,800 frames per run of 100 cycles and 1,950 per run of 25. Closest preemptable end before a window 92.2 ns (preemption active, guard band 224 ns) and 71.3 ns (not active) | same |
+| Preemptable octets inside an express window at the pins, and frames started that do not fit their gate | none | none over 7,800 frames per run of 100 cycles and 1,950 per run of 25. Closest preemptable end before a window 92.2 ns (preemption active, guard band 224 ns) and 67.1 ns (not active) | same |
 | Shaper rates, two shapers of 2 and 3 Gb/s with backlogged classes | the idle slope, within the credit limits' bound | 2.0095 and 3.0358 Gb/s | `make test-top` (shaper_rates) |
-| Shaped frames at 0.8 Gb/s under a 1 Gb/s idle slope | no wait for credit beyond the model | worst 133 ns after the model allows the frame | `make test-top` (shaper_rv2_5) |
+| Shaped frames at 0.8 Gb/s under a 1 Gb/s idle slope | no wait for credit beyond the model | worst 152.2 ns after the model allows the frame | `make test-top` (shaper_rv2_5) |
 | Strict priority, two backlogged classes of one- and two-cell frames on one stream | no lower-class frame between two higher-class frames | none over 120 and 160 frames, express and preemptable | `make test-top` (strict_two_classes) |
 | Start of a frame to the next frame's first two cells in the transmit MAC Merge | 24 core cycles | 12 cycles for 64-octet frames, 17 for 128-octet frames. With one start per port and the CPU's in one cycle, 17 cycles at six ports and 19 at eight. With every stream starting at once, 23 at six ports and 27 at eight (known issue) | `make test-bm` (start_loop, start_aligned_ports, start_aligned) |
 | Frames truncated with six ports at line rate in and out and sinks refusing half the frames | none | none, 1,074 refusals for 900 frames | `make test-bm` (refuse_line_rate) |
 | Frames lost to a transmit underrun, a multicast pMAC frame started behind the express fetches of other ports, gates opened by `GATE_DEFAULT` six cycles apart or by lists 1 to 40 ns apart, preemption not active | zero loss | none, `TX_UNDERRUNS` 0 on every port, in one run and 20 rounds | `make test-top` (underrun_gate_default, underrun_gate_lists) |
 | Reads of started multicast pMAC frames while the express streams of every other port request a read in every cycle | no underrun | none at six and at eight ports | `make test-bm` (urgent_multicast) |
-| Frames lost or truncated, six ports at line rate in with a gate list and two shapers per port, express frames among the others | zero loss | none, 37 refusals at the start check for 384 frames, none of the express class, and a held frame refused exactly once on each of two ports | `make test-top` (load_refusals) |
+| Frames lost or truncated, six ports at line rate in with a gate list and two shapers per port, express frames among the others | zero loss | none, 33 refusals at the start check for 384 frames, none of the express class, and a held frame refused exactly once on each of two ports | `make test-top` (load_refusals) |
 | 64-octet frames at line rate with the starts of all six ports aligned | zero loss, line rate out | none lost, 200 rounds of six starts, every start 67.2 ns after the one before | `make test-top` (load_aligned_starts) |
 | Frames of a backlogged shaped class refused for their credit | none | none of 60 on two ports, express and preemptable | `make test-top` (load_shaped_backlog) |
 | Timed apply against its PTP time | within one core cycle | every pulse at the edge at which the time is reached | `make test-host` |
 | pps against the model's second boundaries | within one core cycle | every edge in the first core cycle after the boundary | `make test-top` (time_pps) |
-| Local time of an XGMII domain, locked | within 0.4 ns, lock in 40 us | worst 0.332 ns, lock in 17.9 us, relock after a step with clocks 100 ppm off in at most 17.9 us | `make test-time_local`, `make test-top` (time_resets, time_rx_stamps) |
+| Local time of an XGMII domain, locked | within 0.4 ns, lock in 40 us | worst 0.332 ns, lock in at most 18.1 us after a reset, relock after a step with clocks 100 ppm off in at most 17.9 us | `make test-time_local`, `make test-top` (time_resets, time_rx_stamps) |
 | Stream keys placed in the table, `NUM_STREAMS` random keys (RV3-1) | every key placed | every key placed with no `FULL` at 64, 256 and 1,024 streams, at most 3 in the CAM in the model's 2,000 draws per size; at the top 1,024 keys placed, looked up and found by their frames, and `FULL` with event 3 once rows and CAM are crowded on purpose | `make test-stream_table` (fill), `make test-top` (stream_table at 1,024 and 64 streams), `make test-stream_model` |
 | Meter colors, buckets and counters against the model, color-blind and color-aware, coupling, drop on yellow, mark-all-red, frames of one stream ending in consecutive cycles | equal to the model | every color equal to the model | `make test-stream_end`, `make test-top` (stream_meter, stream_dr13, stream_counters) |
 | Stream frames held for their verdict: verdict after the end event, 17 contexts ending at once; 8 ports of 64-octet stream frames with aligned ends and verdicts 54 cycles late | within 54 cycles, no refusal | 25 cycles worst; no refusal, every drop verdict frees exactly its cells | `make test-stream_end` (latency), `make test-bm` (rv3_2) |
-| Express frame of a metered stream, 128 octets, every egress busy with 1,522-octet preemptable frames | 600 ns | worst 336.1 ns | `make test-top` (stream_latency) |
+| Express frame of a metered stream, 128 octets, every egress busy with 1,522-octet preemptable frames | 600 ns | worst 342.5 ns | `make test-top` (stream_latency) |
 | R-TAG insert, rewrite and removal on the transmit side, padding below 60 octets, cuts around the inserted octets | frames equal to the model's | 81 of 81 tests pass, the 57 older ones unchanged | `make test-tx_mm` (edit_*) |
-| Flop toggles per core cycle, two ports at 10% load and four idle, against every port at line rate with preemption | at most 15% | 11.17% (479.4 against 4,292.5 toggles per core cycle), met, with the stream path in the design | `make power` |
+| Flop toggles per core cycle, two ports at 10% load and four idle, against every port at line rate with preemption | at most 15% | 10.76% (487.4 against 4,531.4 toggles per core cycle), met | `make power` |
 | Line and branch coverage of the RTL | 90% per unit | 99.1% of lines and 98.1% of branches over the design, every unit at least 95.8% and 93.5% | `make coverage` |
 | Cover points of the test plan | every point hit | 115 of 115 | `make coverage` |
 | FRER result after E0, 8 ports of 64-octet frames with aligned ends and two recovery updates each | 20 cycles | 20 cycles worst, 27 cycles after the end event (budget 54), no end lost, every result and counter equal to the model | `make test-frer` (line_rate) |
@@ -254,9 +254,11 @@ found by a test, a proof or a reading of the design.
   insert into a frame of 1,518 stored octets would leave 1,528 octets on the wire, which
   no rule prevents yet. There is no make target that sweeps the stream count from 64 to
   1,024 (CI runs 64 and 1,024).
-- By reasoning, a `kt_frer` result can come 21 cycles after E0, one more than its budget,
-  when more than eight two-slot ends are taken back to back (`doc/frer.rst`). The 8-port
-  test measures 20.
+- A `kt_frer` result can come more than 20 cycles after E0. `make test-frer` measures
+  21 cycles in back_to_back (seed 3) and 22 in not_kept, against 20 in the 8-port
+  line-rate tests of the target. `doc/frer.rst` gives one cause, more than eight two-slot
+  ends taken back to back. In both the time from the end event, 14 and 15 cycles, stays
+  within its budget of 54.
 - `kt_frer` is not laid out, and the stream end pipeline is laid out only inside the
   classifier at 6 ports. Synthesized alone at 360 MHz (`make pnr-synth-<unit>`, outside
   CI, slack by the layout estimate, commit f22b80d), `kt_frer` keeps 27 ps and the
@@ -339,7 +341,7 @@ found by a test, a proof or a reading of the design.
   core cycles before an armed time can fire it early, and a step past the time fires it
   five cycles after the step (`doc/host.rst`).
 - The transmit MAC Merge's wait figures are checked against the pins with at least 28.6 ns
-  of slack (`make test-tx_mm`). The measured lead (76.7 ns) stays well under
+  of slack (`make test-tx_mm`). The measured lead (76.8 ns) stays well under
   `TX_LEAD_NS` (112 ns), so a figure short by fewer than about 35 octets would pass.
 - CI runs three of the four gate target runs (gate_target, gate_target_nopreempt,
   gate_target_nopreempt_af3) over 25 schedule cycles instead of 100, to keep its processor
@@ -469,7 +471,7 @@ found by a test, a proof or a reading of the design.
   ports against the time the held cells last on the wire. By reasoning, with
   preemption active, a pMAC frame cut before its count-only reads are done is not covered
   by that bound. The delay that the urgent reads add to an express frame is bounded only on
-  paper (481 ns with the 306.2 ns measured at six ports, 586 ns at eight ports, where the
+  paper (484 ns with the 308.6 ns measured at six ports, 589 ns at eight ports, where the
   latency test does not run).
 - The count of two-step frames that find the transmit tag queue full is checked at the top
   level only at zero (`time_two_step_full`). By the latencies of `doc/tx_mm.rst` a flagged
