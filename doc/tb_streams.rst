@@ -144,11 +144,10 @@ four ports run only in the default build.
 Results
 -------
 
-These are the runs of the stream tests in the simulator builds of ``make test-top``
-(``TOP_SIM=plain``), seed 1, on the integrated design with the R-TAG edit at egress, and
-again after the clock gates were merged, with the same results. The times are user
-processor seconds of one run, with up to three runs sharing the machine.
-The coverage build, in which CI makes the runs of the default size, was not run.
+The results are those of the ``.ci/run`` on commit 81bb639, seed 1, in which the runs of
+the default size are made in the coverage build. The times are user processor seconds of
+one run in the simulator build (``TOP_SIM=plain``) on earlier RTL, with up to three runs
+sharing the machine.
 
 .. list-table::
    :header-rows: 1
@@ -163,9 +162,9 @@ The coverage build, in which CI makes the runs of the default size, was not run.
      - 25 s
    * - ``stream_table``
      - default
-     - Fail. Every key placed as in the model, none in the CAM, 1,024 frames at the CPU,
+     - Pass. Every key placed as in the model, none in the CAM, 1,024 frames at the CPU,
        ``FULL`` with event 3 after 20 more keys, 64 commands under traffic with no frame
-       lost. A ``READ`` with ``LOCATION`` 5 answers ``READ`` instead of ``BAD_COMMAND``.
+       lost.
      - 105 s
    * - ``stream_table``
      - 64 streams
@@ -211,8 +210,8 @@ The coverage build, in which CI makes the runs of the default size, was not run.
      - 39 s
    * - ``stream_core_reset``
      - default
-     - Fail. ``TABLE_STATUS`` is busy for 260 cycles after the release, while the note
-       asks for ``NUM_STREAMS``. ``CFG_STATUS`` is busy for 1,032.
+     - Pass. ``TABLE_STATUS`` is busy for 1,032 cycles and ``CFG_STATUS`` for 1,038 after
+       the release, one frame lost in the reset.
      - 39 s
 
 ``stream_table`` at 1,024 streams spends most of its time on about 10,000 register
