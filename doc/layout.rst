@@ -370,7 +370,7 @@ Results
 -------
 
 Every layout of ``syn/layout/units.mk`` was run on the RTL of commit f22b80d with
-``nice -n 5 make PNR_COMMIT=f22b80d PNR_THREADS=3 pnr-<layout>``, up to four at a time on
+``nice -n 5 make PNR_COMMIT=f22b80d PNR_THREADS=3 pnr-<layout>``, up to five at a time on
 8 cores, with the layout settings of commit 3133b30, which gives the classifier its macros
 and changes no other layout. 23 of the 24 layouts are routed with no DRC violation, meet
 setup and hold at both corners on every clock and are proved equal to their RTL. The whole
