@@ -177,9 +177,8 @@ verdict, so duplicate elimination, release 3's FRER target, is not yet measured.
 units that hold the release-3 logic are laid out on this tree's RTL and meet both corners:
 the classifier with the stream table and the stream end pipeline, the scheduler with the
 stream gate list, the cell writer and the enqueue engine with the verdict join, and the
-transmit MAC Merge with the realigner of the R-TAG edit. `kt_frer` is not laid out. The
-full-size synthesis misses the core clock in the stream end pipeline by the layout
-estimate (known issues).
+transmit MAC Merge with the realigner of the R-TAG edit. The full-size synthesis misses
+the core clock in the stream end pipeline by the layout estimate (known issues).
 
 ## Tests
 
