@@ -548,8 +548,8 @@ where every test also checks every end event, and at the top, where the classifi
 the decisions of stream frames and the stream tests of ``make test-top`` run their
 verdicts through the unit (``doc/tb_streams.rst``). The unit reads neither the tag, the
 reason nor the edit fields of the verdict, and ``rtl/top/kt_switch.vlt`` waives them in the
-Verilator lint of ``kt_switch``. The run of ``.ci/run`` on commit b31f594, whose buffer
-manager RTL is that of this tree, had no failing check (``doc/verification.rst``). It
-covers the lint, elaboration, formal, mutant and coverage targets and ``make test-top``,
-which runs smoke at 2 and 8 ports and on the start-state seeds. ``make test-top-full`` is
-outside CI.
+Verilator lint of ``kt_switch``. The runs of ``.ci/run`` on commit 81bb639 had no failing
+check and one known failure, ``start_aligned`` at 8 ports (``doc/verification.rst``). They
+cover the lint, elaboration, formal, mutant and coverage targets and ``make test-top``,
+which runs smoke at 2 and 8 ports and on the start-state seeds. ``make test-top-full``,
+outside CI, passes on commit f22b80d.

@@ -1169,48 +1169,25 @@ figure.
        copy
      - 0.09
 
-A run of ``.ci/run`` on commit b31f594 in a clean clone with an empty HOME and nothing else
-running but a few single-core jobs took 26.1 minutes and 138 CPU-minutes on eight cores
-(``/usr/bin/time -v`` over ``.ci/run``: 7,953 s user and 312 s system), with 128 checks
-passed, none failed and one known failure. By processor time the tree needs about
-69 minutes on two cores. It was not run on two cores.
+``.ci/run`` was run twice on commit 81bb639, each in a clean clone with an empty HOME and
+timed by ``/usr/bin/time -v`` over the whole script. Both passed 128 checks, failed none
+and reported one known failure.
 
-The only run on two cores was made on an earlier tree whose commit is not in this
-repository's history. In a clean clone with an empty HOME, limited to two cores with
-``taskset -c 0,1``, ``.ci/run`` took 67.4 minutes of wall-clock time and 129 CPU-minutes,
-with other work running on the machine's remaining cores. It failed only in coverage, on
-two testbench faults that were fixed afterwards. Its jobs:
-
-.. list-table:: Earlier tree on two cores, by job (CPU-minutes)
+.. list-table:: ``.ci/run`` on commit 81bb639
    :header-rows: 1
 
-   * - Job
+   * - Cores
+     - Wall-clock time (min)
+     - User and system time (s)
      - CPU-minutes
-   * - Lint
-     - 1.3
-   * - Unit tests in the simulator, builds included
-     - 6.6
-   * - Coverage build of the top-level harness
-     - 8.5
-   * - Top-level runs of the default size (75), the gate target's four among them (5.6 for
-       ``gate_target_af3``, 1.6 for each of the others)
-     - 34.8
-   * - Top-level builds and runs at 2 and 8 ports and with 16-entry gate lists
-     - 3.9
-   * - Toggle build and the two power runs
-     - 9.5
-   * - Formal proofs (FIFO start 6.9, CPU bursts 6.7, FIFO reset 2.4)
-     - 20.8
-   * - Formal harness simulations
-     - 0.1
-   * - Coverage builds of the unit benches
-     - 17.1
-   * - Coverage runs of the unit benches
-     - 5.9
-   * - Mutants (44 rows)
-     - 20.2
-   * - Total of the recipes
-     - 128.7
+   * - 8, the machine otherwise idle
+     - 16.0
+     - 6,828 and 274
+     - 118.4
+   * - 2 (``taskset -c 0,1``), the other six cores idle for most of the run
+     - 60.7
+     - 6,844 and 255
+     - 118.3
 
 Results
 -------

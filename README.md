@@ -193,9 +193,8 @@ top-level runs, the coverage builds of the switch, the buffer manager and the to
 and the three longest proofs) ahead of the others, so that they do not finish last. Each
 top-level run of the default size is made once, in the coverage build with every
 assertion on, and gives both its verdict and its coverage counts (`doc/verification.rst`).
-On two cores the release-2 tree took 67.4 minutes and 129 CPU-minutes (`.ci/run`, commit
-85da3e0). This tree took 26.1 minutes and 138 CPU-minutes on eight cores (commit b31f594),
-about 69 minutes on two cores by its processor time.
+`.ci/run` in a clean clone with an empty HOME took 60.7 minutes on two cores and
+16.0 minutes on eight, 118 CPU-minutes each (commit 81bb639, `doc/verification.rst`).
 The builds share compiled C++ through ccache, which `.ci/run` installs, and take their
 compile jobs from make's job server (known issues).
 
@@ -345,7 +344,7 @@ found by a test, a proof or a reading of the design.
 - CI runs three of the four gate target runs (gate_target, gate_target_nopreempt,
   gate_target_nopreempt_af3) over 25 schedule cycles instead of 100, to keep its processor
   time. gate_target_af3 runs all 100, and `make test-top-full` runs the other three over 100
-  outside CI (all passed on commit 85da3e0).
+  outside CI (all passed on commit f22b80d).
 - Layout (`make pnr`) is done unit by unit, with each port between units given half the
   core period, and the whole switch and the buffer manager at 16,384 cells are not laid
   out. The whole cell RAM misses after two attempts: detailed routing leaves 108 DRC
@@ -381,12 +380,6 @@ found by a test, a proof or a reading of the design.
   whole clock, which would leave the rest of the domain's reset paths untimed. A
   synchronizer whose first flop has no reset would take the reset off that pin, but needs
   the FIFO reset handshake proved again, and was not tried.
-- CI on two cores was not measured. `.ci/run` in a clean clone with an empty HOME took
-  26.1 minutes and 138 CPU-minutes on eight cores on commit b31f594 (128 passed, 0 failed,
-  one known failure), against 215 CPU-minutes on commit 968e01b before the builds shared
-  compiled C++ through ccache and took their compile jobs from make's job server. By its
-  processor time that is about 69 minutes on two cores, inside CI's 120 and under the aim
-  of about 150 CPU-minutes, but no run on two cores backs it (`doc/verification.rst`).
 - The local time's error has the least margin where the marks' catch phase repeats every
   18 to 20 marks (XGMII offsets of -116, -18.3 and +69.6 ppm against a 360 MHz core
   clock). In `make test-time_local-wide` (outside CI, clocks up to 200 ppm apart) one run
