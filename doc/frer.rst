@@ -633,9 +633,10 @@ What is not built or not checked
 - The connection to the classifier's end pipeline, the millisecond divider, the register
   block with its interrupt and the R-TAG edit at egress are later work.
 - The unit was synthesized on its own but not laid out (below).
-- By reasoning, the result can come more than 20 cycles after E0 when more than eight
-  two-slot ends are taken back to back, for example the express and preemptable contexts
-  and the CPU ending together, because the skips reach the arbiter seven cycles late and
+- The result can come more than 20 cycles after E0 (21 in ``back_to_back`` on seed 3 and
+  22 in ``not_kept``, ``make test-frer``). It does when more than eight two-slot ends are
+  taken back to back, as when the express and preemptable contexts and the CPU end
+  together, because the skips reach the arbiter seven cycles late and
   the queue in ``kt_frer`` holds the ends taken in between. The time from the end event
   stays within its budget, as the waits move from the arbiter into the queue.
 - Host commands go ahead of the sweep. Software that kept a command waiting at all times
