@@ -16,16 +16,11 @@ LATCHES = {
 }
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("figures")
-    parser.add_argument("--clocks", nargs="+", required=True)
-    args = parser.parse_args()
-
-    faults = []
+def read_figures(path):
     slacks = {}
     counts = {}
-    for line in Path(args.figures).read_text().splitlines():
+    faults = []
+    for line in Path(path).read_text().splitlines():
         words = line.split()
         if not words:
             continue
@@ -39,6 +34,16 @@ def main():
             counts[kind] = words[-1]
         else:
             faults.append(f"unparsed line: {line}")
+    return slacks, counts, faults
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("figures")
+    parser.add_argument("--clocks", nargs="+", required=True)
+    args = parser.parse_args()
+
+    slacks, counts, faults = read_figures(args.figures)
 
     # TIMING
     for corner in CORNERS:

@@ -4,32 +4,20 @@ import argparse
 import sys
 from pathlib import Path
 
-BOUNDS = ("pointer", "storage", "mark", "steps", "gate")
+from check_layout import read_figures
+
+CROSSINGS = ("pointer", "storage", "mark", "steps", "gate")
 
 
-def read_figures(path):
-    slacks = {}
-    counts = {}
-    for line in path.read_text().splitlines():
-        words = line.split()
-        if not words:
-            continue
-        if words[0] in ("setup", "hold") and len(words) >= 4:
-            slacks[(words[0], words[1], words[2])] = words[3]
-        elif words[0] in BOUNDS + ("latch",) and len(words) >= 3:
-            slacks[(words[0], words[1], "")] = words[2]
-        elif len(words) == 2:
-            counts[words[0]] = words[1]
-        else:
-            sys.exit(f"unparsed line in {path}: {line}")
-    return slacks, counts
-
-
-def number(text, digits=0):
+def number(text):
     if text is None or text == "none":
         return "none"
-    value = float(text)
-    return f"{value:,.{digits}f}" if digits else f"{round(value):,}"
+    return f"{round(float(text)):,}"
+
+
+def slack(slacks, *key):
+    figure = slacks.get(key)
+    return figure[0] if figure else None
 
 
 def equivalence(folder):
@@ -64,18 +52,20 @@ def main():
             summary.append(row([f"``{layout}``", commit] + ["none"] * 5 +
                                ["no, routing did not finish", equivalence(folder), "none"]))
             continue
-        slacks, counts = read_figures(figures)
+        slacks, counts, faults = read_figures(figures)
+        if faults:
+            sys.exit(f"{figures}: " + "; ".join(faults))
         routed = counts.get("drc") == "0" and counts.get("unrouted") == "0"
         summary.append(row([
             f"``{layout}``", commit, number(counts.get("cells")), counts.get("macros", "none"),
             counts.get("utilization", "none"),
-            number(slacks.get(("setup", "WC", "all"))), number(slacks.get(("hold", "BC", "all"))),
+            number(slack(slacks, "setup", "WC", "all")), number(slack(slacks, "hold", "BC", "all")),
             "yes" if routed else f"no: {counts.get('drc')} DRC, {counts.get('unrouted')} unrouted",
             equivalence(folder), counts.get("minutes", "none")]))
         if ("pointer", "WC", "") in slacks:
             crossings.append(row([f"``{layout}``"] + [
-                f"{number(slacks.get((kind, 'WC', '')))} / {number(slacks.get((kind, 'BC', '')))}"
-                for kind in BOUNDS]))
+                f"{number(slack(slacks, kind, 'WC', ''))} / {number(slack(slacks, kind, 'BC', ''))}"
+                for kind in CROSSINGS]))
 
     print(".. list-table:: Layouts, slack in ps\n   :header-rows: 1\n")
     print(row(["Layout", "Commit", "Cells", "Macros", "Utilization (%)", "Setup, slow corner",
